@@ -1215,8 +1215,9 @@ traffic.
 
 Groups 5 and 6 only update the committed copy for the next initialization.
 A skipped group costs one memory cycle. Steps 2 and 5 wait for the ranks
-for a bounded time only (see `Commits`_). When it runs out the commit ends
-there, timed out, and the steps behind it are not applied.
+for at most the ``COMMIT_WAIT`` limit that the commit carries (see
+`Commits`_). When it runs out the commit ends there, timed out, and the
+steps behind it are not applied.
 
 Timing-set swap
 ~~~~~~~~~~~~~~~

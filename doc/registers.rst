@@ -77,11 +77,11 @@ listed below.
    * - Commit that names no group
      - Taken and answered 1 (applied), ``COMMIT_DONE`` is set, no setting
        changes. Firmware can use it to wait for earlier commits.
-   * - Write to a shadowed register between a ``COMMIT`` write and its
-       answer
+   * - Write to a shadowed register or to ``COMMIT_WAIT`` between a
+       ``COMMIT`` write and its answer
      - ``pslverr_o``, ignored
-   * - Refresh-rate or retirement step not complete within 65,536 memory
-       cycles
+   * - Refresh-rate or retirement step not complete within ``COMMIT_WAIT``
+       memory cycles (65,536 after reset)
      - Timed out. The groups before it and the waiting group itself stay in
        force, the later groups are not applied, ``COMMIT_RESULT`` reads 3
        and ``COMMIT_DONE`` and ``COMMIT_TIMEOUT`` are set.
@@ -104,12 +104,25 @@ listed below.
      - The committed copy, which holds the commit, is applied whole after
        the reset, and ``COMMIT_RESULT`` reads 1
 
-The time-out is counted from the memory cycle that applies the group. It is
-far above what a rank needs under full load (a few thousand memory cycles to
-pay a postponed refresh debt or to drain a rank), so it only fires when the
-maintenance unit cannot bring the ranks to the committed state, and firmware
-never waits forever. The committed copy in the register domain holds the
+The time-out is counted from the memory cycle that applies the group. The
+step is complete if its ranks are in the committed state in any of the
+``COMMIT_WAIT.LIMIT`` memory cycles after that one, and otherwise the commit
+times out in the last of them. A limit of 0 acts as 1, so a step whose ranks
+are already in the committed state completes, and a step that has to wait at
+all times out at once. The committed copy in the register domain holds the
 whole commit either way, so a later datapath reset applies all of it.
+
+``COMMIT_WAIT`` belongs to no group. The value it holds when ``COMMIT`` is
+written travels with that commit's image and bounds both of its waits, and
+the committed copy sent after a datapath reset carries the value the register
+holds at that time. The reset value is far above what a rank needs under
+full load (a few thousand memory cycles to pay a postponed refresh debt or to
+drain a rank), so the time-out only fires when the maintenance unit cannot
+bring the ranks to the committed state, and firmware never waits forever. A
+lower value makes a stuck step visible sooner. For example, with a limit of
+2,000 a retirement whose rank never reaches self-refresh is answered with
+``COMMIT_RESULT`` 3 about 2,000 memory cycles after the ``RETIRE`` bits are
+applied.
 
 Register reset during a commit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -209,6 +222,12 @@ Control and status
      - 11:0 link cycles without an acknowledge before a replay, must not
        be 0
      - 512
+   * - 0x01C
+     - ``COMMIT_WAIT``
+     - RW, no group
+     - 16:0 LIMIT, memory cycles a refresh-rate or retirement step of a
+       commit waits for the ranks
+     - 0x10000
 
 Address map, group 5
 ~~~~~~~~~~~~~~~~~~~~

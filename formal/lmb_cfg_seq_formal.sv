@@ -5,7 +5,7 @@ module lmb_cfg_seq_formal
   import lmb_pkg::*;
   import lmb_cfg_pkg::*;
 #(
-    parameter int unsigned WAIT_CYCLES = RANK_WAIT_CYCLES,
+    parameter int unsigned WAIT_CYCLES = COMMIT_WAIT_RESET,
     // Largest timing limit the neighbours use, in tCK
     parameter int unsigned LIMIT_MAX   = (1 << TCK_W) - 1
 ) (
@@ -95,15 +95,17 @@ module lmb_cfg_seq_formal
 
   cfg_xfer_t xfer;
 
+  // Every image carries the harness's rank-wait limit
+  always_comb begin
 `ifdef FORMAL
-  assign xfer = cfg_xfer_t'(xfer_i & free_bits());
+    xfer = cfg_xfer_t'(xfer_i & free_bits());
 `else
-  assign xfer = xfer_i;
+    xfer = xfer_i;
 `endif
+    xfer.wait_limit = WAIT_LIMIT_W'(WAIT_CYCLES);
+  end
 
-  lmb_cfg_seq #(
-      .WAIT_CYCLES(WAIT_CYCLES)
-  ) u_dut (
+  lmb_cfg_seq u_dut (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .reg_rst_ni  (reg_rst_ni),

@@ -12,6 +12,7 @@
 #define LMB_COMMIT                  0x010u
 #define LMB_DEST_ID                 0x014u
 #define LMB_LINK_REPLAY_TIMEOUT     0x018u
+#define LMB_COMMIT_WAIT             0x01Cu
 
 #define LMB_ID_VALUE                0x4C4D4201u
 
@@ -34,6 +35,10 @@
 #define LMB_INT_INIT_DONE           (1u << 7)
 #define LMB_INT_SCRUB_UE            (1u << 8)
 #define LMB_INT_COMMIT_TIMEOUT      (1u << 9)
+
+/* Rank-wait bound of a commit, in memory cycles, taken with each COMMIT write */
+#define LMB_COMMIT_WAIT_LIMIT(v)    ((uint32_t)(v) & 0x1FFFFu)
+#define LMB_COMMIT_WAIT_RESET       0x10000u
 
 #define LMB_COMMIT_GO               (1u << 31)
 #define LMB_COMMIT_SC(mask)         (((uint32_t)(mask) & 0x3u) << 8)

@@ -16,8 +16,9 @@ package lmb_cfg_pkg;
   localparam int unsigned WINDOW_LAG = 2;
   localparam int unsigned WINDOW_W = 11;
 
-  // Longest wait of a commit step for the rank states, in memory cycles
-  localparam int unsigned RANK_WAIT_CYCLES = 65536;
+  // Bound on a commit step's wait for the rank states (COMMIT_WAIT), in memory cycles
+  localparam int unsigned WAIT_LIMIT_W = 17;
+  localparam logic [WAIT_LIMIT_W-1:0] COMMIT_WAIT_RESET = 17'h1_0000;
 
   // Register offsets
   localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
@@ -27,6 +28,7 @@ package lmb_cfg_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_COMMIT = 12'h010;
   localparam logic [APB_ADDR_W-1:0] REG_DEST_ID = 12'h014;
   localparam logic [APB_ADDR_W-1:0] REG_LINK_REPLAY_TIMEOUT = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] REG_COMMIT_WAIT = 12'h01C;
   localparam logic [APB_ADDR_W-1:0] REG_MAP_SC_RANK = 12'h020;
   localparam logic [APB_ADDR_W-1:0] REG_MAP_BG = 12'h024;
   localparam logic [APB_ADDR_W-1:0] REG_MAP_BA = 12'h028;
@@ -105,6 +107,7 @@ package lmb_cfg_pkg;
     logic [5:0]                    init_count;
     logic [NUM_GROUPS-1:0]         groups;
     logic [NUM_SC-1:0]             sc_mask;
+    logic [WAIT_LIMIT_W-1:0]       wait_limit;
     logic                          ticket;
     logic                          full;
     logic                          unanswered;  // a full image holding a commit not yet answered

@@ -180,9 +180,9 @@ module lmb_cfg_regs
     return merged;
   endfunction
 
-  function automatic cfg_xfer_t build_xfer(committed_t committed, logic [NUM_GROUPS-1:0] groups,
-                                           logic [NUM_SC-1:0] sc_mask, logic ticket, logic full,
-                                           logic unanswered);
+  function automatic cfg_xfer_t build_xfer(
+      committed_t committed, logic [NUM_GROUPS-1:0] groups, logic [NUM_SC-1:0] sc_mask,
+      logic [WAIT_LIMIT_W-1:0] wait_limit, logic ticket, logic full, logic unanswered);
     cfg_xfer_t xfer;
     xfer.mem = committed.mem;
     xfer.link = committed.link;
@@ -190,6 +190,7 @@ module lmb_cfg_regs
     xfer.init_count = committed.init_count;
     xfer.groups = groups;
     xfer.sc_mask = sc_mask;
+    xfer.wait_limit = wait_limit;
     xfer.ticket = ticket;
     xfer.full = full;
     xfer.unanswered = unanswered;
@@ -197,6 +198,7 @@ module lmb_cfg_regs
   endfunction
 
   image_t shadow_q, shadow_d;
+  logic [WAIT_LIMIT_W-1:0] commit_wait_q;
   committed_t committed_q, committed_d;
   logic [INT_W-1:0] int_status_q, int_status_d, int_enable_q, int_enable_d;
   logic [NUM_COUNTERS-1:0][31:0] counter_q, counter_d;
@@ -277,6 +279,7 @@ module lmb_cfg_regs
         REG_COMMIT: addr_shadow = 1'b0;
         REG_DEST_ID: read_data = 32'(shadow_q.dest_id);
         REG_LINK_REPLAY_TIMEOUT: read_data = 32'(shadow_q.replay_timeout);
+        REG_COMMIT_WAIT: read_data = 32'(commit_wait_q);
         REG_MAP_SC_RANK: read_data = {18'b0, shadow_q.map.rank_sel, 2'b0, shadow_q.map.sc_sel};
         REG_MAP_BG: begin
           read_data = {
@@ -453,6 +456,12 @@ module lmb_cfg_regs
     end
   end
 
+  // Rank-wait limit, taken by the next image
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) commit_wait_q <= COMMIT_WAIT_RESET;
+    else if (write_ok && (addr == REG_COMMIT_WAIT)) commit_wait_q <= pwdata_i[WAIT_LIMIT_W-1:0];
+  end
+
   // Commit and image transfer
   logic commit_go, pending_commit_q, pending_full_q;
   logic [NUM_GROUPS-1:0] commit_groups, pending_groups_q;
@@ -531,14 +540,14 @@ module lmb_cfg_regs
         if (xfer_ready_i) sending_q <= 1'b0;
       end else if (pending_full_q && !commit_go) begin
         // A commit written in this cycle waits a cycle, so the image carries it and its ticket
-        xfer_q           <= build_xfer(committed_q, '1, '0, ticket_q, 1'b1, busy_q);
-        sending_q        <= 1'b1;
-        full_wait_q      <= 1'b1;
-        pending_full_q   <= 1'b0;
+        xfer_q <= build_xfer(committed_q, '1, '0, commit_wait_q, ticket_q, 1'b1, busy_q);
+        sending_q <= 1'b1;
+        full_wait_q <= 1'b1;
+        pending_full_q <= 1'b0;
         pending_commit_q <= 1'b0;
       end else if (pending_commit_q && !commit_go) begin
         xfer_q <= build_xfer(
-            committed_q, pending_groups_q, pending_sc_mask_q, ticket_q, 1'b0, 1'b1
+            committed_q, pending_groups_q, pending_sc_mask_q, commit_wait_q, ticket_q, 1'b0, 1'b1
         );
         sending_q <= 1'b1;
         pending_commit_q <= 1'b0;

@@ -4,16 +4,15 @@
 // starts. A later commit settles for a few cycles, so that a register-domain
 // reset under its handshake aborts it, and then applies its groups one after
 // another to the named sub-channels while traffic runs, giving up on a rank
-// wait after WAIT_CYCLES. Every image is answered with its ticket, and the
-// last answer is sent again when the register domain leaves reset.
+// wait after the limit the image carries. Every image is answered with its
+// ticket, and the last answer is sent again when the register domain leaves
+// reset.
 `include "lmb_assert.svh"
 
 module lmb_cfg_seq
   import lmb_pkg::*;
   import lmb_cfg_pkg::*;
-#(
-    parameter int unsigned WAIT_CYCLES = RANK_WAIT_CYCLES
-) (
+(
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           reg_rst_ni,
@@ -36,8 +35,6 @@ module lmb_cfg_seq
 );
 
   localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
-  localparam int unsigned WAIT_W = $clog2(WAIT_CYCLES);
-  localparam logic [WAIT_W-1:0] WAIT_LAST = WAIT_W'(WAIT_CYCLES - 1);
 
   typedef enum logic [2:0] {
     ST_REQUEST,
@@ -77,7 +74,7 @@ module lmb_cfg_seq
   logic [INIT_ENTRIES-1:0][31:0] table_q;
   logic [5:0] table_count_q;
   logic [WINDOW_W-1:0] window_left_q, window_left_d, window_length;
-  logic [WAIT_W-1:0] wait_left_q, wait_left_d;
+  logic [WAIT_LIMIT_W-1:0] wait_left_q, wait_left_d, wait_last;
 
   // Named sub-channels and their ranks
   logic [NUM_SC-1:0] named;
@@ -85,6 +82,9 @@ module lmb_cfg_seq
   logic capture, settled, whole, rate_done, retire_done, ranks_done;
 
   assign named = (image_q.sc_mask == '0) ? '1 : image_q.sc_mask;
+
+  // A limit of 0 checks the ranks once, like a limit of 1
+  assign wait_last = (image_q.wait_limit == '0) ? '0 : image_q.wait_limit - 1'b1;
 
   always_comb begin
     for (int sc = 0; sc < NUM_SC; sc++) begin
@@ -238,7 +238,7 @@ module lmb_cfg_seq
         step_d = STEP_SCHED;
         if (image_q.groups[GRP_REFRESH]) begin
           step_d = STEP_REFRESH_WAIT;
-          wait_left_d = WAIT_LAST;
+          wait_left_d = wait_last;
           cfg_d.power = image_q.mem.power;
           for (int sc = 0; sc < NUM_SC; sc++) begin
             if (named[sc]) begin
@@ -276,7 +276,7 @@ module lmb_cfg_seq
         step_d = STEP_LINK;
         if (image_q.groups[GRP_RETIRE]) begin
           step_d = STEP_RETIRE_WAIT;
-          wait_left_d = WAIT_LAST;
+          wait_left_d = wait_last;
           cfg_d.retired = (cfg_q.retired & ~named_ranks) | (image_q.mem.retired & named_ranks);
         end
       end

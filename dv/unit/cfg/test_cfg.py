@@ -15,7 +15,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 from lmb_runner import run_sim
 
 REG = {"ID": 0x000, "STATUS": 0x004, "INT_STATUS": 0x008, "INT_ENABLE": 0x00C, "COMMIT": 0x010,
-       "DEST_ID": 0x014, "LINK_REPLAY_TIMEOUT": 0x018, "MAP_SC_RANK": 0x020, "MAP_BG": 0x024,
+       "DEST_ID": 0x014, "LINK_REPLAY_TIMEOUT": 0x018, "COMMIT_WAIT": 0x01C, "MAP_SC_RANK": 0x020, "MAP_BG": 0x024,
        "MAP_BA": 0x028, "MAP_COL": 0x02C, "MAP_ROW_BASE": 0x030, "CAPACITY": 0x034,
        "PAGE_POLICY": 0x040, "WATERMARK": 0x044, "QOS_MAP": 0x048, "RETIRE": 0x04C,
        "REF_CTRL": 0x050, "REF_TREFI": 0x054, "SCRUB_RATE": 0x058, "LAT": 0x060,
@@ -24,7 +24,7 @@ REG = {"ID": 0x000, "STATUS": 0x004, "INT_STATUS": 0x008, "INT_ENABLE": 0x00C, "
        "ERR_ECC_CE": 0x310, "ERR_ECC_UE": 0x314, "ERR_SCRUB_CE": 0x318, "ERR_SCRUB_UE": 0x31C,
        "LOG_DROPPED_ID": 0x320, "LOG_ECC_ADDR": 0x324, "LOG_SCRUB_ADDR": 0x328}
 RESET = {"ID": 0x4C4D4201, "STATUS": None, "INT_ENABLE": 0, "DEST_ID": 0,
-         "LINK_REPLAY_TIMEOUT": 512, "MAP_SC_RANK": 8 | 9 << 8, "MAP_BG": 10 | 11 << 8 | 12 << 16,
+         "LINK_REPLAY_TIMEOUT": 512, "COMMIT_WAIT": 0x10000, "MAP_SC_RANK": 8 | 9 << 8, "MAP_BG": 10 | 11 << 8 | 12 << 16,
          "MAP_BA": 13 | 14 << 8, "MAP_COL": 15 | 16 << 8 | 17 << 16 | 18 << 24,
          "MAP_ROW_BASE": 19, "CAPACITY": 0x200000, "PAGE_POLICY": 32 << 8,
          "WATERMARK": 8 | 24 << 8, "QOS_MAP": 0xE4, "RETIRE": 0, "REF_CTRL": 4 << 4 | 4 << 8,
@@ -42,8 +42,10 @@ GROUP_MAP, GROUP_INIT, GROUP_LINK = 5, 6, 7
 STATUS_INIT_DONE, STATUS_COMMIT_BUSY = 1, 4
 RESULT_NONE, RESULT_APPLIED, RESULT_ABORTED, RESULT_TIMEOUT = 0, 1, 2, 3
 INT_COMMIT_DONE, INT_SCRUB_UE, INT_COMMIT_TIMEOUT = 1 << 6, 1 << 8, 1 << 9
-# Bound of a commit step's wait for the rank states, in memory cycles (Registers, Commits)
-RANK_WAIT_CYCLES = 65536
+# Reset value and field width of COMMIT_WAIT, the bound of a commit step's wait for the rank
+# states in memory cycles (Registers, Commits)
+COMMIT_WAIT_RESET = 65536
+COMMIT_WAIT_MASK = (1 << 17) - 1
 NEVER = 1 << 30
 # Window rule of the specification: largest limit of either set in tCK, rounded
 # up to memory cycles, plus two
@@ -471,10 +473,10 @@ async def wait_applied(dut, check, cycles=200):
     raise AssertionError("the group was never applied")
 
 
-async def expect_timeout(dut, apb):
-    """The commit stays busy for RANK_WAIT_CYCLES memory cycles after its waiting group was
-    applied, then ends with COMMIT_RESULT 3, COMMIT_DONE and COMMIT_TIMEOUT."""
-    await ClockCycles(dut.clk_mem_i, RANK_WAIT_CYCLES - 20)
+async def expect_timeout(dut, apb, limit=COMMIT_WAIT_RESET):
+    """The commit stays busy for limit memory cycles after its waiting group was applied,
+    then ends with COMMIT_RESULT 3, COMMIT_DONE and COMMIT_TIMEOUT."""
+    await ClockCycles(dut.clk_mem_i, limit - 20)
     status, _ = await apb.read(REG["STATUS"])
     assert status & STATUS_COMMIT_BUSY, "the wait ended before its bound"
     for _ in range(10):
@@ -532,11 +534,12 @@ async def retire_wait_times_out(dut):
     apb = await start(dut, out_lag=NEVER)
     await wait_for(dut, "traffic_en_o")
     await apb.write(REG["INT_ENABLE"], INT_COMMIT_TIMEOUT)
+    await apb.write(REG["COMMIT_WAIT"], 3000)
     await apb.write(REG["RETIRE"], 0b0001)
     await apb.write(REG["DEST_ID"], 0x44)
     assert await apb.write(REG["COMMIT"], 1 << 31 | 1 << GROUP_RETIRE | 1 << GROUP_LINK) == 0
     await wait_applied(dut, lambda view: view.top("retired") == 0b0001)
-    await expect_timeout(dut, apb)
+    await expect_timeout(dut, apb, limit=3000)
     assert cfg(dut).top("retired") == 0b0001
     await ClockCycles(dut.clk_link_i, 20)
     assert int(dut.dest_id_o.value) == 0, "link settings were applied"
@@ -545,12 +548,97 @@ async def retire_wait_times_out(dut):
 @cocotb.test()
 async def slow_rank_within_bound(dut):
     """A rank that takes most of the bound still completes the commit as applied."""
-    apb = await start(dut, out_lag=RANK_WAIT_CYCLES - 200)
+    apb = await start(dut, out_lag=2800)
     await wait_for(dut, "traffic_en_o")
+    await apb.write(REG["COMMIT_WAIT"], 3000)
     await apb.write(REG["RETIRE"], 0b0010)
-    status = await commit(apb, 1 << GROUP_RETIRE, limit=RANK_WAIT_CYCLES // 8)
+    status = await commit(apb, 1 << GROUP_RETIRE, limit=400)
     assert (status >> 4) & 3 == RESULT_APPLIED, f"STATUS {status:#x}"
     assert not (await apb.read(REG["INT_STATUS"]))[0] & INT_COMMIT_TIMEOUT
+
+
+class BusyCount:
+    """Counts memory cycles from the cycle in which applied(cfg) first holds. Started before
+    the COMMIT write, so that no APB access in between can hide the group's first cycle."""
+
+    def __init__(self, dut, applied):
+        self.dut = dut
+        self.cycles = None
+        self.task = cocotb.start_soon(self.run(applied))
+
+    async def run(self, applied):
+        await wait_applied(self.dut, applied, cycles=400)
+        self.cycles = 0
+        while True:
+            await RisingEdge(self.dut.clk_mem_i)
+            self.cycles += 1
+
+    async def until_idle(self, apb):
+        """Cycles counted at the first STATUS read with COMMIT_BUSY low, and that STATUS."""
+        status = await wait_idle(apb, limit=4000)
+        self.task.cancel()
+        assert self.cycles is not None, "the waiting group was never applied"
+        return self.cycles, status
+
+
+@cocotb.test()
+async def commit_wait_limit(dut):
+    """COMMIT_WAIT resets to 65,536, holds 17 bits, is refused while a commit is busy, and the
+    value written before a COMMIT bounds that commit's rank wait. A limit of 0 times out a step
+    that has to wait at all, and lets one whose ranks are already in place complete."""
+    apb = await start(dut, out_lag=600)
+    await wait_for(dut, "traffic_en_o")
+    assert await apb.read(REG["COMMIT_WAIT"]) == (COMMIT_WAIT_RESET, 0)
+    assert await apb.write(REG["COMMIT_WAIT"], 0xFFFF_FFFF) == 0
+    assert (await apb.read(REG["COMMIT_WAIT"]))[0] == COMMIT_WAIT_MASK
+    await apb.write(REG["INT_ENABLE"], INT_COMMIT_TIMEOUT)
+
+    # A rank that needs 600 cycles against a limit of 400: refused write, then time-out
+    limit = 400
+    await apb.write(REG["COMMIT_WAIT"], limit)
+    await apb.write(REG["RETIRE"], 0b0001)
+    count = BusyCount(dut, lambda view: view.top("retired") == 0b0001)
+    assert await apb.write(REG["COMMIT"], 1 << 31 | 1 << GROUP_RETIRE) == 0
+    assert await apb.write(REG["COMMIT_WAIT"], 5000) == 1, "COMMIT_WAIT write while busy"
+    assert (await apb.read(REG["COMMIT_WAIT"]))[0] == limit, "a refused write changes nothing"
+    cycles, status = await count.until_idle(apb)
+    assert (status >> 4) & 3 == RESULT_TIMEOUT, f"STATUS {status:#x}"
+    assert limit <= cycles <= limit + 80, f"answered {cycles} cycles after the group, limit {limit}"
+    int_status, _ = await apb.read(REG["INT_STATUS"])
+    assert int_status & INT_COMMIT_TIMEOUT, f"INT_STATUS {int_status:#x}"
+    await apb.write(REG["INT_STATUS"], INT_COMMIT_DONE | INT_COMMIT_TIMEOUT)
+    await ClockCycles(dut.clk_mem_i, 700)
+
+    # The same rank change within a limit of 1,000 is applied
+    await apb.write(REG["COMMIT_WAIT"], 1000)
+    await apb.write(REG["RETIRE"], 0b0011)
+    count = BusyCount(dut, lambda view: view.top("retired") == 0b0011)
+    assert await apb.write(REG["COMMIT"], 1 << 31 | 0b01 << 8 | 1 << GROUP_RETIRE) == 0
+    cycles, status = await count.until_idle(apb)
+    assert (status >> 4) & 3 == RESULT_APPLIED, f"STATUS {status:#x}"
+    assert 600 <= cycles <= 680, f"answered {cycles} cycles after the group, rank took 600"
+    assert not (await apb.read(REG["INT_STATUS"]))[0] & INT_COMMIT_TIMEOUT
+
+    # Limit 0: a rank that has to change times out at once
+    await apb.write(REG["COMMIT_WAIT"], 0)
+    await apb.write(REG["RETIRE"], 0b0111)
+    count = BusyCount(dut, lambda view: view.top("retired") == 0b0111)
+    assert await apb.write(REG["COMMIT"], 1 << 31 | 1 << GROUP_RETIRE) == 0
+    cycles, status = await count.until_idle(apb)
+    assert (status >> 4) & 3 == RESULT_TIMEOUT, f"STATUS {status:#x}"
+    assert cycles <= 60, f"answered {cycles} cycles after the group with limit 0"
+    await ClockCycles(dut.clk_mem_i, 700)
+
+    # Limit 0 with the refresh rate unchanged: nothing to wait for, so applied
+    await apb.write(REG["REF_TREFI"], 4000)
+    status = await commit(apb, 1 << GROUP_REFRESH)
+    assert (status >> 4) & 3 == RESULT_APPLIED, f"STATUS {status:#x}"
+    assert cfg(dut).sc(0, "t_refi") == 4000
+
+    # A register reset brings the reset value back
+    await register_reset(dut)
+    await wait_idle(apb)
+    assert (await apb.read(REG["COMMIT_WAIT"]))[0] == COMMIT_WAIT_RESET
 
 
 @cocotb.test()

@@ -19,9 +19,9 @@ NUM_TIMING, TCK_W = 27, 12
 # Shorter bound on the rank waits than the design's, so that time-outs happen often
 WAIT_CYCLES = 40
 SC_CFG_W = 2 + 8 + 6 + 6 + 8 + 1 + 1 + 4 + 4 + 16 + 1 + 2 * NUM_TIMING * TCK_W
-# cfg_xfer_t from its least significant field up: unanswered, full, ticket, sc_mask, groups,
+# cfg_xfer_t from its least significant field up: unanswered, full, ticket, wait_limit, sc_mask, groups,
 # init_count, init_table, link, then mem_cfg_t with sub-channel 0 lowest
-LOW_FIELDS = (("unanswered", 1), ("full", 1), ("ticket", 1), ("sc_mask", 2), ("groups", 8), ("init_count", 6),
+LOW_FIELDS = (("unanswered", 1), ("full", 1), ("ticket", 1), ("wait_limit", 17), ("sc_mask", 2), ("groups", 8), ("init_count", 6),
               ("init_table", 32 * 32), ("link", 20))
 MEM_OFFSET = sum(width for _, width in LOW_FIELDS)
 # inside sc_cfg_t, bits from the bottom: timing, timing_prev, timing_window, t_refi,
