@@ -170,7 +170,11 @@ is set only for the answer of a ``COMMIT`` write. A ``COMMIT`` written just
 after a datapath reset keeps ``COMMIT_BUSY`` high until traffic runs, even
 when its image, or the committed copy holding it, is the first image the
 memory domain takes. Such an image is marked as holding a commit not yet
-answered, and its answer waits for traffic.
+answered, and its answer waits for traffic. When the committed copy arrives
+behind it before that answer has gone out, the copy is applied as a commit
+once traffic runs and its own answer is sent instead. If the copy is aborted
+by a register reset, the held answer is sent, because the commit is in
+force.
 
 Control and status
 ~~~~~~~~~~~~~~~~~~

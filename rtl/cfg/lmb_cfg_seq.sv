@@ -165,8 +165,9 @@ module lmb_cfg_seq
     end
 
     // A commit written just after a datapath reset can reach us as the first image, or inside
-    // it, and must not look done before traffic runs
-    if (answer_held_q && (state_q == ST_RUN)) begin
+    // it, and must not look done before traffic runs. The committed copy may follow it, and
+    // then the held answer waits for the copy, so that a pending answer never changes.
+    if (answer_held_q && (state_q == ST_RUN) && (step_q == STEP_IDLE) && !xfer_valid_i) begin
       answer_held_d  = 1'b0;
       done_pending_d = 1'b1;
     end
@@ -186,10 +187,12 @@ module lmb_cfg_seq
           settle_d = settle_q - 1'b1;
           if (!reg_rst_ni) reset_seen_d = 1'b1;
         end else if (reset_seen_q) begin
-          step_d         = STEP_IDLE;
-          answer_d       = '{ticket: image_q.ticket, result: COMMIT_ABORTED};
-          done_pending_d = 1'b1;
-          answer_held_d  = 1'b0;
+          // An aborted copy leaves a held answer standing, because its commit is in force
+          step_d = STEP_IDLE;
+          if (!answer_held_q) begin
+            answer_d       = '{ticket: image_q.ticket, result: COMMIT_ABORTED};
+            done_pending_d = 1'b1;
+          end
         end else if (whole) begin
           step_d         = STEP_IDLE;
           cfg_d          = whole_cfg(image_q.mem);
@@ -288,6 +291,7 @@ module lmb_cfg_seq
         end else if (wait_left_q == '0) begin
           step_d         = STEP_IDLE;
           answer_d       = '{ticket: image_q.ticket, result: COMMIT_TIMEOUT};
+          answer_held_d  = 1'b0;
           done_pending_d = 1'b1;
         end else begin
           wait_left_d = wait_left_q - 1'b1;
@@ -298,6 +302,7 @@ module lmb_cfg_seq
         step_d         = STEP_IDLE;
         answer_d       = '{ticket: image_q.ticket, result: COMMIT_APPLIED};
         done_pending_d = 1'b1;
+        answer_held_d  = 1'b0;
         if (image_q.groups[GRP_LINK]) begin
           link_d      = image_q.link;
           link_send_d = 1'b1;
