@@ -6,9 +6,9 @@ reaches their corner cases least often: the replay buffer of the link
 transmitter (``lmb_link_tx``) and the commit boundary of the memory-domain
 sequencer (``lmb_cfg_seq``). Each unit has a harness under ``formal/`` that
 instantiates it unchanged, plays its neighbours from free inputs limited to
-what a legal neighbour may do, and checks the unit at its ports against a small
-model written from the interface rules. A few checks look inside the unit and
-are marked as such below.
+what a legal neighbour may do, and checks the unit at its ports against a
+model written from the interface rules. A few link checks look inside the
+unit and are marked as such below.
 
 Every rule in a harness is written twice. SymbiYosys reads the design through
 ``read_slang``, which takes immediate assertions and one-expression properties
@@ -29,13 +29,12 @@ for example::
    link_tx order: PASS, bounded proof at depth 18, 87 s
 
 A counterexample, an undecided proof, or a run longer than ``FORMAL_TIMEOUT``
-(1,800 s) fails the target. Work folders, logs and traces are placed in
+(3,600 s unless set) fails the target. Work folders, logs and traces are placed in
 ``build/formal/<file>_<task>``.
 
 The bounded link tasks run on the bit-level engine of ABC (``bmc3``), which
 reaches depth 14 in well under a minute where the SMT engine takes several
-minutes. The bounded commit-boundary task runs on ``smtbmc`` with bitwuzla,
-which is about two and a half times faster than yices on this harness. The
+minutes. The bounded commit-boundary task runs on ``smtbmc`` with bitwuzla. The
 cover tasks use ``smtbmc`` with yices.
 
 .. list-table::
@@ -59,13 +58,14 @@ cover tasks use ``smtbmc`` with yices.
      - A new flit, a replay that goes back, a replay of the tracked flit,
        traffic under a fair host
    * - ``cfg_seq bmc``
-     - bounded, 28
+     - bounded, 22
      - Every commit-boundary rule, at the reduced size below
    * - ``cfg_seq cover``
-     - cover, 40
-     - A window longer than three cycles, a window on sub-channel 1 only, an
-       aborted image, a timed-out wait, an applied retirement, an answer
-       sent again with traffic running
+     - cover, 22
+     - A window of four cycles, a window on sub-channel 1 only, an image
+       aborted while traffic runs, a refresh wait and a retirement wait that
+       time out, a time-out with a limit of 0, an applied retirement, an
+       answer sent again with traffic running, a held answer released
 
 Replay buffer
 -------------
@@ -177,104 +177,106 @@ cone of any check and is removed before the proof.
 Commit boundary
 ---------------
 
-The harness ``formal/lmb_cfg_seq_formal.sv`` watches the sequencer only at its
-ports and states the commit rules of the specification (Registers, Live
-reconfiguration) as properties. It holds no copy of the sequencer. For every
-image it records the settings in force on arrival, its age, whether a
-register-domain reset came within the settle time, the latest group seen to
-change and whether a rank wait is still open. Everything else is compared
-with the previous cycle.
+The harness ``formal/lmb_cfg_seq_formal.sv`` holds a model of the
+memory-domain sequencer written from the commit rules of the specification
+(Registers, Live reconfiguration), and compares it with ``lmb_cfg_seq`` at
+every output port in every cycle. The model shares no code with the
+sequencer. It keeps its own copy of the active settings, the link settings
+and the initialization table, and plays each image as the rules state it:
 
-The neighbours follow these rules. A new image arrives only when the
-previous one has been answered and no answer waits, and a whole image only
-while ``full_req_o`` is high. ``init_done_i`` rises only after
-``init_start_o`` and stays high. Register-domain resets, ``done_ready_i``,
-``link_ready_i`` and the rank states are free, so the maintenance unit may
-report any rate and any out ranks at any time.
+* An image settles for five memory cycles, its arrival included. A
+  register-domain reset in any of them aborts it, and it is answered 2 in
+  the next cycle with nothing applied.
+* The first image after a datapath reset is loaded whole in the cycle after
+  it has settled, with the window closed and both sets equal, and answered
+  1 at once, or once traffic runs if it carries a commit not yet answered.
+  Its link settings are handed over, the table starts, then setup, then
+  traffic.
+* A later image waits for traffic and then takes one memory cycle for the
+  step and applies its groups in the order timing, refresh, scheduling,
+  scrub, retirement, link. A group is applied in one cycle to the named
+  sub-channels and is in force at the ports in the next, a skipped group
+  costs one cycle, and the next group is applied in the cycle after the
+  previous one is complete.
+* The timing group moves the set in force to the previous set, puts the new
+  set in its place and opens the window for exactly ``ceil(L / 4) + 2``
+  cycles, L the largest of the 54 limits of both sets of the named
+  sub-channels. The timing unit enforces the larger of the two sets while
+  the window is open, so this is the max(old, new) rule at the ports.
+* The refresh group is complete in the first cycle in which every named
+  sub-channel reports the committed rate, and retirement in the first cycle
+  in which every named rank is out or back as committed. Either wait checks
+  the ranks in the ``COMMIT_WAIT`` cycles after the cycle that applied the
+  group (one cycle for a limit of 0) and otherwise answers 3 in the cycle
+  after the last check, with the later groups left out.
+* After the link group the commit is answered 1 in the next cycle.
+* When the register domain leaves reset and no image is open, the last
+  answer is sent again, and an answer holds until it is taken. An aborted
+  image leaves an answer of an applied image that has not gone out yet as
+  it is.
+
+The neighbours follow these rules. An image arrives only when none is open
+and no answer waits, a whole image only while ``full_req_o`` is high, and
+its wait limit is at most ``WAIT_MAX``. ``init_done_i`` is low until the
+table has started and high from setup on. Datapath and register-domain
+resets, ``done_ready_i``, ``link_ready_i`` and the rank states are free, so
+the maintenance unit may report any rate and any out ranks at any time.
 
 .. list-table::
    :header-rows: 1
    :widths: 22 78
 
    * - Property
-     - Check
-   * - ``a_quiet``, ``a_settle``
-     - No setting changes between commits, nor before an image has settled
-       (five memory cycles from its arrival)
-   * - ``a_abort``
-     - An image with a register-domain reset in its arrival cycle or the four
-       cycles after it changes nothing
-   * - ``a_order``, ``a_one_group``
-     - A live commit changes one group per cycle, in the order timing,
-       refresh, scheduling, scrub, retirement, link
-   * - ``a_after_wait``
-     - A group is applied only after the previous one is complete: nothing
-       after the timing group while a window is open, nothing after the
-       refresh group until the named sub-channels report the committed rate,
-       and the link group only once the named ranks are out or back
-   * - ``a_group``, ``a_fixed``
-     - A group changes only all together, to the image's values, on named
-       sub-channels, and only if the image names it. The address map,
-       capacity, latency and table change only with a whole image.
-   * - ``a_window_rise``, ``a_window_hold``
-     - The window opens with the image's set in force and the set of the
-       image's arrival as the previous one, and both hold while it is open,
-       so the timing unit enforces max(old, new) throughout
-   * - ``a_window_length``, ``a_window_closed``
-     - The window closes after exactly ``ceil(L / 4) + 2`` cycles, with L the
-       largest of the 54 limits of both sets of the named sub-channels (a
-       plain maximum in the harness), and leaves both sets equal
-   * - ``a_answer``, ``a_applied``, ``a_timeout``
-     - One answer per image, with its ticket. It is aborted exactly when a
-       register-domain reset came within the settle time. It is timed out only
-       after ``WAIT_CYCLES`` cycles in a row with the ranks away from the
-       committed state, and then the link group is not applied. Otherwise it
-       is applied, and every named group is in force and nothing else
-       changed (a whole image equals the image, window closed).
-   * - ``a_resend``, ``a_resend_due``, ``a_stable``
-     - Another answer only repeats the last one, and only after a
-       register-domain reset. A reset that ends while no image is open
-       brings that repeat in the next cycle. An answer holds until taken.
-   * - ``a_bound``
-     - A commit that arrives while traffic runs is answered within
-       ``SETTLE_CYCLES + 8 + W + 2 * WAIT_CYCLES`` memory cycles, W the
-       longest window, so firmware never waits for ever
-   * - ``a_traffic``, ``a_setup``, ``a_init``
-     - Traffic only after the table and setup, setup only after the table,
-       and the table only after the first image and the link settings
+     - Check against the model
+   * - ``a_window``
+     - Set in force, previous set and window flag of each sub-channel, so
+       the max(old, new) window opens, holds and closes on time and only on
+       named sub-channels
+   * - ``a_refresh``, ``a_sched``, ``a_scrub``, ``a_retire``
+     - The settings of each group, so every group changes only in its turn,
+       all at once, to the image's values and only on named sub-channels
+   * - ``a_fixed``
+     - Address map, capacity, latency and table change only with a whole
+       image
+   * - ``a_link``
+     - Link settings and their handshake
+   * - ``a_answer``, ``a_answer_hold``
+     - ``done_valid_o`` and the answer (ticket and ``COMMIT_RESULT``),
+       including aborts by a register reset, time-outs, held answers and
+       answers sent again, and an answer holds until taken
+   * - ``a_boot``
+     - ``full_req_o``, ``setup_o`` and ``traffic_en_o`` in the bring-up
+       order
+   * - ``a_table_start``, ``a_table_due``
+     - The table starts only after the first image is loaded and its link
+       settings are taken, and no later than one cycle after that
 
-The proof runs at a smaller size, set by two harness parameters. The rank
-waits are bounded at ``WAIT_CYCLES`` = 4 instead of 65,536, and timing limits
-have three free bits (``LIMIT_MAX`` = 7 tCK), so a window lasts at most four
-cycles. Every field of an image is moved whole, so one free bit per field is
-enough to show a wrong or partial move. The harness keeps one free bit in
-each field of every group, all four retirement bits, the group and
-sub-channel masks and the ticket, three bits of every timing limit and two
-table entries, ties the rest to zero and reads the settings through the same
-mask. The sequencer's image register has no reset, and the proof starts it
-at zero (``setundef -zero -init``) so that the tied bits drop out. This
-removes no behaviour, because the register is read only after an image has
-been taken.
+Group order, the window, the answers and a register reset in the middle of
+a commit are thus each checked cycle by cycle, because a group applied out
+of turn, a window one cycle too long or a wrong answer differs from the
+model in that cycle.
 
-The twin runs on whole images with limits up to 4,095 tCK and
-``WAIT_CYCLES`` = 40.
+The proof runs at a reduced size, set by two harness parameters. Timing
+limits have three free bits (``LIMIT_MAX`` = 7 tCK), so a window lasts two
+to four cycles, and wait limits have two (``WAIT_MAX`` = 3), which covers 0,
+1 and longer waits. Every field of an image moves whole, so the harness keeps
+one free bit of each other field, all four retirement bits, the masks, the
+flags and the ticket, ties the rest to zero and reads the ports through the
+same mask. The sequencer's image register has no reset, and the proof starts
+it at zero (``setundef -zero -init``), which removes no behaviour because it
+is read only after an image has been taken.
 
-The proof is bounded at depth 28. Traffic starts at cycle 12 at the earliest
-(the first image settles and is applied whole, the link settings are taken,
-the table is played and setup ends), and a second image taken during
-bring-up is applied from cycle 14. At this size its retirement group is
-applied by cycle 27 after the longest window and the longest refresh wait,
-and a commit that names every group but the timing set runs to its answer by
-cycle 27 with both waits at their longest. ``a_bound`` is the exception. Its
-earliest violation is at cycle 37 (a commit taken when traffic starts and
-not answered 25 cycles later), beyond this depth, so it is checked by the
-twin only. An unbounded proof with ABC's PDR (``abc pdr``) was tried on the
-same harness. It proved 7 of the 22 properties in about 13 minutes and had
-not decided the others when it was stopped, so it is not a task of
-``formal/cfg_seq.sby``. The undecided ones relate data over many cycles (the
-window length, the answer bound, the group checks), and an unbounded proof
-of them will need lemmas that tie the harness's records of the image to the
-sequencer's state.
+The bounded task stops at depth 22, so that it stays near ten minutes on a
+loaded machine. On eight cores with a load of about 30, a run to depth 24
+took 766 s, of which the first 22 steps took about 500 s and each later
+step about 90 s. Traffic starts at cycle 12 at the earliest, and a second image
+taken during bring-up applies its timing set from cycle 14. Within depth 22
+the cover task reaches a window of four cycles, a retirement that times out
+after its wait and an applied retirement (steps 18 to 20). A commit that
+names every group and waits for nothing is answered at cycle 23 at the
+earliest, and one with the longest window and both waits at their longest
+at cycle 29, so neither is reached, nor is a second live commit or a live
+commit after a later datapath reset.
 
 .. list-table::
    :header-rows: 1
@@ -284,11 +286,11 @@ sequencer's state.
      - Mode
      - Result
    * - ``cfg_seq bmc``
-     - bounded, depth 28
-     - Pass, in 592 s
+     - bounded, depth 22
+     - Pass, in 659 s (``make formal``, two tasks at once, load about 30)
    * - ``cfg_seq cover``
-     - cover, depth 40
-     - Every cover reached by step 26, in 43 s
+     - cover, depth 22
+     - Every cover reached by step 20, in 241 s
 
 What is left out
 ----------------
@@ -306,12 +308,16 @@ What is left out
   keeps ``tx_ready_i`` high. A host that stalls or naks forever gets no
   bound.
 * The commit proof sees the sequencer alone. The clock-domain crossings, the
-  register side with its ticket and the link-domain copy of the settings are
-  not in it. The unit testbench sweeps a register reset across a commit, and
-  the top-level review test covers the rest.
-* Timing limits of 8 tCK and more, rank waits longer than four cycles, a
-  second live commit and the answer bound are reached only in simulation. A
-  datapath reset is applied only at the start of the proof.
+  register side with its ticket and ``COMMIT_WAIT`` register and the
+  link-domain copy of the settings are not in it. The unit testbench sweeps
+  a register reset across a commit and checks ``COMMIT_WAIT``, and the
+  top-level review test covers the rest.
+* Timing limits of 8 tCK and more, wait limits above 3, a commit that runs
+  past cycle 22 (one that names every group, for example), a second live
+  commit and a live commit after a later datapath reset are reached only in
+  the twin. The model answers every commit at a fixed cycle once traffic
+  runs, which bounds the answer time, but the proof checks that bound only
+  for commits that end within depth 22.
 
 Simulation twins
 ----------------
@@ -336,9 +342,10 @@ when they are too rare.
    * - ``fair_host``
      - 6,000 cycles of a fair host, so the progress bound applies
    * - ``random_commits``
-     - 40,000 cycles of images with random groups, sub-channel masks and
-       timing limits, register-domain resets in the settle time, datapath
-       resets, random ready inputs and rank states that follow the settings
-       after random delays, one in five longer than the wait bound of 40.
-       Counts applied, aborted and timed-out images, windows, cycles with
-       traffic and datapath resets.
+     - 40,000 cycles of images with random groups, sub-channel masks,
+       timing limits up to 4,095 tCK and wait limits from 0 to 40,
+       register-domain resets in the settle time, datapath resets, random
+       ready inputs and rank states that follow the settings after random
+       delays, one in five longer than 120 cycles. Counts applied, aborted
+       and timed-out images, time-outs with a limit of 0, windows, held
+       answers released, cycles with traffic and datapath resets.

@@ -4,9 +4,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 28
+bmc: depth 22
 cover: mode cover
-cover: depth 40
+cover: depth 22
 multiclock off
 
 [engines]
@@ -14,7 +14,7 @@ bmc: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -I . -G WAIT_CYCLES=4 -G LIMIT_MAX=7 --top lmb_cfg_seq_formal lmb_pkg.sv lmb_cfg_pkg.sv lmb_cfg_window.sv lmb_cfg_seq.sv lmb_cfg_seq_formal.sv
+read_slang -D FORMAL -D SYNTHESIS -I . -G LIMIT_MAX=7 -G WAIT_MAX=3 --top lmb_cfg_seq_formal lmb_pkg.sv lmb_cfg_pkg.sv lmb_cfg_window.sv lmb_cfg_seq.sv lmb_cfg_seq_formal.sv
 prep -top lmb_cfg_seq_formal
 flatten
 delete -port lmb_cfg_seq_formal/o:*

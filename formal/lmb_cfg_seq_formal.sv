@@ -1,16 +1,20 @@
-// Commit-boundary rules of lmb_cfg_seq, checked at its ports
+// Commit-boundary harness: a model of the memory-domain sequencer written
+// from the commit rules, compared with lmb_cfg_seq at its ports every cycle.
+// The model keeps its own copy of the active settings and plays the steps of
+// a commit in the order and at the times the rules give, so each property is
+// an equality between a port and the model.
 `include "lmb_assert.svh"
 
 module lmb_cfg_seq_formal
   import lmb_pkg::*;
   import lmb_cfg_pkg::*;
 #(
-    parameter int unsigned WAIT_CYCLES = COMMIT_WAIT_RESET,
-    // Largest timing limit the neighbours use, in tCK
-    parameter int unsigned LIMIT_MAX   = (1 << TCK_W) - 1
+    // Largest timing limit (tCK) and rank-wait limit that images carry
+    parameter int unsigned LIMIT_MAX = (1 << TCK_W) - 1,
+    parameter int unsigned WAIT_MAX  = (1 << WAIT_LIMIT_W) - 1
 ) (
     input  logic                           clk_i,
-    // Sampled by the assertions as well
+    // Sampled by the assumptions as well
     /* verilator lint_off SYNCASYNCNET */
     input  logic                           rst_ni,
     /* verilator lint_on SYNCASYNCNET */
@@ -33,37 +37,48 @@ module lmb_cfg_seq_formal
     output logic                           traffic_en_o
 );
 
-  // Longest commit, from the image to its answer: settle, one cycle per step,
-  // the longest window and both waits
-  localparam int unsigned WINDOW_MAX = (LIMIT_MAX + PHASES - 1) / PHASES + WINDOW_LAG;
-  localparam int unsigned ANSWER_BOUND = SETTLE_CYCLES + 8 + WINDOW_MAX + 2 * WAIT_CYCLES;
-  localparam int unsigned AGE_W = $clog2(ANSWER_BOUND + 2);
-  localparam int unsigned RUN_W = $clog2(WAIT_CYCLES + 1);
-  localparam int unsigned OPEN_W = $clog2(WINDOW_MAX + 2);
+  // Figures of the commit rules
+  localparam int unsigned SETTLE = 5;
+  localparam int unsigned TCK_PER_CYCLE = 4;
+  localparam int unsigned WINDOW_EXTRA = 2;
+  localparam int unsigned WINDOW_MAX = (LIMIT_MAX + TCK_PER_CYCLE - 1) / TCK_PER_CYCLE + WINDOW_EXTRA;
+  localparam int unsigned HOLD_MAX = (WINDOW_MAX > WAIT_MAX) ? WINDOW_MAX : WAIT_MAX;
+  localparam int unsigned HOLD_W = $clog2(HOLD_MAX + 1);
+  localparam int unsigned LIMIT_BITS = $clog2(LIMIT_MAX + 1);
+  localparam int unsigned WAIT_BITS = $clog2(WAIT_MAX + 1);
 
   typedef init_entry_t [INIT_ENTRIES-1:0] table_t;
   typedef logic [NUM_TIMING-1:0][TCK_W-1:0] limits_t;
 
-  // Stage of each group in the commit order
   typedef enum logic [2:0] {
-    STAGE_NONE,
-    STAGE_TIMING,
-    STAGE_REFRESH,
-    STAGE_SCHED,
-    STAGE_SCRUB,
-    STAGE_RETIRE,
-    STAGE_LINK
-  } stage_e;
+    BOOT_COPY,
+    BOOT_LINK,
+    BOOT_TABLE,
+    BOOT_SETUP,
+    BOOT_RUN
+  } boot_e;
 
-  // Every field is moved whole, so one free bit per field is enough to show
-  // a wrong or partial move. Timing limits keep three bits, and two table
-  // entries stay free.
-`ifdef FORMAL
-  function automatic cfg_xfer_t free_bits();
+  typedef enum logic [1:0] {
+    HOLD_NONE,
+    HOLD_WINDOW,
+    HOLD_RATE,
+    HOLD_OUT
+  } hold_e;
+
+  // Reduced size. The proof keeps one free bit of every moved field, the
+  // low bits of every timing limit and of the wait limit, every retirement
+  // bit, both masks and the flags, and ties the rest to zero. An image's
+  // window fields are never read, so they stay free only in the twin, which
+  // runs on whole images.
+  function automatic cfg_xfer_t image_bits();
     cfg_xfer_t mask;
+`ifdef FORMAL
+    limits_t limits;
     mask = '0;
+    mask.unanswered = 1'b1;
     mask.full = 1'b1;
     mask.ticket = 1'b1;
+    mask.wait_limit = WAIT_LIMIT_W'((1 << WAIT_BITS) - 1);
     mask.sc_mask = '1;
     mask.groups = '1;
     mask.init_count = '1;
@@ -79,9 +94,8 @@ module lmb_cfg_seq_formal
     mask.mem.power.zq_interval = 1;
     mask.mem.cl = 1;
     mask.mem.cwl = 1;
+    for (int i = 0; i < NUM_TIMING; i++) limits[i] = TCK_W'((1 << LIMIT_BITS) - 1);
     for (int sc = 0; sc < NUM_SC; sc++) begin
-      limits_t limits;
-      for (int i = 0; i < NUM_TIMING; i++) limits[i] = TCK_W'(LIMIT_MAX);
       mask.mem.sc[sc].timing = timing_set_t'(limits);
       mask.mem.sc[sc].page_policy = page_policy_e'(2'b01);
       mask.mem.sc[sc].wm_high = 1;
@@ -89,21 +103,29 @@ module lmb_cfg_seq_formal
       mask.mem.sc[sc].ref_2x = 1'b1;
       mask.mem.sc[sc].t_refi = 1;
     end
+`else
+    mask = '1;
+`endif
     return mask;
   endfunction
-`endif
+
+  function automatic mem_cfg_t cfg_bits();
+    mem_cfg_t mask;
+    mask = image_bits().mem;
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      mask.sc[sc].timing_prev   = mask.sc[sc].timing;
+      mask.sc[sc].timing_window = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  localparam cfg_xfer_t IMAGE_BITS = image_bits();
+  localparam mem_cfg_t CFG_BITS = cfg_bits();
+  localparam link_cfg_t LINK_BITS = IMAGE_BITS.link;
 
   cfg_xfer_t xfer;
 
-  // Every image carries the harness's rank-wait limit
-  always_comb begin
-`ifdef FORMAL
-    xfer = cfg_xfer_t'(xfer_i & free_bits());
-`else
-    xfer = xfer_i;
-`endif
-    xfer.wait_limit = WAIT_LIMIT_W'(WAIT_CYCLES);
-  end
+  assign xfer = cfg_xfer_t'(xfer_i & IMAGE_BITS);
 
   lmb_cfg_seq u_dut (
       .clk_i       (clk_i),
@@ -127,47 +149,26 @@ module lmb_cfg_seq_formal
       .traffic_en_o(traffic_en_o)
   );
 
-  // The checks read the settings through the same mask as the image, so the
-  // solver carries only the free bits
-  mem_cfg_t cfg_view;
-  link_cfg_t link_view;
-  table_t table_view;
+  // Settings at the ports, through the same mask as the images
+  mem_cfg_t  cfg_seen;
+  link_cfg_t link_seen;
 
-`ifdef FORMAL
-  function automatic mem_cfg_t cfg_bits();
-    mem_cfg_t mask;
-    mask = free_bits().mem;
-    for (int sc = 0; sc < NUM_SC; sc++) begin
-      mask.sc[sc].timing_prev   = mask.sc[sc].timing;
-      mask.sc[sc].timing_window = 1'b1;
+  assign cfg_seen  = mem_cfg_t'(mem_cfg_o & CFG_BITS);
+  assign link_seen = link_cfg_t'(link_cfg_o & LINK_BITS);
+
+  // Largest limit of a set
+  function automatic logic [TCK_W-1:0] largest_of(timing_set_t set);
+    limits_t limits;
+    logic [TCK_W-1:0] largest;
+    limits  = limits_t'(set);
+    largest = '0;
+    for (int i = 0; i < NUM_TIMING; i++) begin
+      if (limits[i] > largest) largest = limits[i];
     end
-    return mask;
+    return largest;
   endfunction
 
-  assign cfg_view   = mem_cfg_o & cfg_bits();
-  assign link_view  = link_cfg_o & free_bits().link;
-  assign table_view = init_table_o & table_t'(free_bits().init_table);
-`else
-  assign cfg_view   = mem_cfg_o;
-  assign link_view  = link_cfg_o;
-  assign table_view = init_table_o;
-`endif
-
-  // Group fields
-  function automatic logic [29:0] refresh_of(sc_cfg_t cfg);
-    return {cfg.ref_2x, cfg.ref_sb, cfg.ref_postpone, cfg.ref_pullin, cfg.t_refi};
-  endfunction
-
-  function automatic logic [29:0] sched_of(sc_cfg_t cfg);
-    return {cfg.page_policy, cfg.page_idle, cfg.wm_low, cfg.wm_high, cfg.qos_class};
-  endfunction
-
-  function automatic logic [$bits(addr_map_t)+37:0] fixed_of(mem_cfg_t cfg);
-    return {cfg.map, cfg.capacity, cfg.cl, cfg.cwl};
-  endfunction
-
-  // Entries from the count on read as END
-  /* verilator lint_off UNUSEDSIGNAL */
+  // The table plays up to the count, and entries past it read as END
   function automatic table_t table_of(cfg_xfer_t image);
     table_t entries;
     for (int i = 0; i < INIT_ENTRIES; i++) begin
@@ -175,448 +176,409 @@ module lmb_cfg_seq_formal
     end
     return entries;
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  // The first image is applied whole, with the window closed
-  function automatic mem_cfg_t whole_of(mem_cfg_t image);
-    mem_cfg_t cfg;
-    cfg = image;
-    for (int sc = 0; sc < NUM_SC; sc++) begin
-      cfg.sc[sc].timing_prev   = image.sc[sc].timing;
-      cfg.sc[sc].timing_window = 1'b0;
+  // Model state, cleared by a datapath reset
+  boot_e boot_q, boot_d;
+  mem_cfg_t cfg_q, cfg_d;
+  link_cfg_t link_q, link_d;
+  table_t table_q, table_d;
+  logic link_send_q, link_send_d, link_idle_q;
+  logic open_q, open_d, live_q, live_d, aborted_q, aborted_d;
+  cfg_xfer_t image_q, image_d;
+  logic [2:0] age_q, age_d;
+  logic [2:0] step_q, step_d;
+  hold_e hold_q, hold_d;
+  logic [HOLD_W-1:0] count_q, count_d, window_q, window_d;
+  logic done_q, done_d, held_q, held_d, reg_up_q;
+  answer_t answer_q, answer_d;
+
+  // Last cycle's answer port, for the handshake rule
+  logic offered_q;
+  answer_t offered_answer_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offered_q        <= 1'b0;
+      offered_answer_q <= '0;
+    end else begin
+      offered_q        <= done_valid_o && !done_ready_i;
+      offered_answer_q <= answer_o;
     end
-    return cfg;
-  endfunction
+  end
 
-  // Largest limit of two sets
-  function automatic logic [TCK_W-1:0] largest_limit(timing_set_t set_a, timing_set_t set_b);
-    limits_t limits_a, limits_b;
-    logic [TCK_W-1:0] largest;
-    limits_a = limits_t'(set_a);
-    limits_b = limits_t'(set_b);
-    largest  = '0;
-    for (int i = 0; i < NUM_TIMING; i++) begin
-      if (limits_a[i] > largest) largest = limits_a[i];
-      if (limits_b[i] > largest) largest = limits_b[i];
-    end
-    return largest;
-  endfunction
-
-`ifdef FORMAL
-  logic init_q = 1'b1;
-
-  always_ff @(posedge clk_i) init_q <= 1'b0;
-`endif
-
-  // Commit in progress, as seen from the ports
-  logic pending_q, whole_q, run_q, aborted_q;
-  cfg_xfer_t image_q;
-  mem_cfg_t before_q, prev_cfg_q;
-  link_cfg_t before_link_q, prev_link_q;
-  table_t prev_table_q;
-  logic [AGE_W-1:0] age_q;
-  stage_e stage_q;
-  logic rate_wait_q, retire_wait_q;
-  logic [RUN_W-1:0] rate_off_q, out_off_q;
-  logic [NUM_SC-1:0][OPEN_W-1:0] open_q;
-  logic [NUM_SC-1:0] window_was_q;
-  logic prev_link_valid_q, prev_done_q, prev_take_q;
-  answer_t prev_answer_q, last_answer_q;
-  logic answered_q, resend_ok_q, resend_due_q, prev_reg_up_q;
-  logic init_started_q, init_done_seen_q, setup_seen_q, started_q;
-
-  logic take_image, new_answer, settling;
   logic [NUM_SC-1:0] named;
   logic [NUM_SC*NUM_RANKS-1:0] named_ranks;
-  logic rate_match, out_match;
-  logic [WINDOW_W-1:0] window_length;
+  logic settled, rate_reached, out_reached, wait_over;
+  logic [HOLD_W-1:0] window_length;
+  logic [WAIT_LIMIT_W-1:0] wait_limit;
 
-  assign take_image = xfer_valid_i && !pending_q;
-  assign new_answer = done_valid_o && (!prev_done_q || prev_take_q);
   assign named = (image_q.sc_mask == '0) ? '1 : image_q.sc_mask;
-  assign settling = pending_q && (age_q <= AGE_W'(SETTLE_CYCLES + 1));
+  assign settled = open_q && !live_q && (age_q == 3'(SETTLE));
+  assign wait_limit = (image_q.wait_limit == '0) ? WAIT_LIMIT_W'(1) : image_q.wait_limit;
+  assign wait_over = (WAIT_LIMIT_W'(count_q) + 1'b1) == wait_limit;
 
   always_comb begin
+    rate_reached = 1'b1;
     for (int sc = 0; sc < NUM_SC; sc++) begin
       named_ranks[sc*NUM_RANKS+:NUM_RANKS] = {NUM_RANKS{named[sc]}};
+      if (named[sc] && (rank_stat_i.ref_2x[sc] != cfg_q.sc[sc].ref_2x)) rate_reached = 1'b0;
     end
+    out_reached = ((rank_stat_i.out ^ cfg_q.retired) & named_ranks) == '0;
   end
 
-  always_comb begin
-    rate_match = 1'b1;
-    for (int sc = 0; sc < NUM_SC; sc++) begin
-      if (named[sc] && (rank_stat_i.ref_2x[sc] != cfg_view.sc[sc].ref_2x)) rate_match = 1'b0;
-    end
-  end
-
-  assign out_match = ((rank_stat_i.out ^ cfg_view.retired) & named_ranks) == '0;
-
-  // Window rule: ceil(L / 4) + 2 memory cycles, L the largest limit of the set
-  // in force at the image and of the image's set, over the named sub-channels
+  // W = ceil(L / 4) + 2, L the largest limit of the old and new set of every
+  // named sub-channel
   always_comb begin
     logic [TCK_W-1:0] largest;
     largest = '0;
     for (int sc = 0; sc < NUM_SC; sc++) begin
-      logic [TCK_W-1:0] limit;
-      limit = largest_limit(before_q.sc[sc].timing, image_q.mem.sc[sc].timing);
-      if (named[sc] && (limit > largest)) largest = limit;
+      if (named[sc]) begin
+        if (largest_of(cfg_q.sc[sc].timing) > largest) largest = largest_of(cfg_q.sc[sc].timing);
+        if (largest_of(image_q.mem.sc[sc].timing) > largest) begin
+          largest = largest_of(image_q.mem.sc[sc].timing);
+        end
+      end
     end
-    window_length = WINDOW_W'(((32'(largest) + PHASES - 1) >> $clog2(PHASES)) + WINDOW_LAG);
+    window_length =
+        HOLD_W'(((32'(largest) + TCK_PER_CYCLE - 1) >> $clog2(TCK_PER_CYCLE)) + WINDOW_EXTRA);
   end
 
-  // Changes against the previous cycle, by group
-  logic change_timing, change_refresh, change_sched, change_scrub, change_retire, change_link;
-  logic change_fixed, change_any, window_open;
-  logic [6:1] changes;
-
   always_comb begin
-    change_timing  = 1'b0;
-    change_refresh = cfg_view.power != prev_cfg_q.power;
-    change_sched   = 1'b0;
-    window_open    = 1'b0;
-    for (int sc = 0; sc < NUM_SC; sc++) begin
-      change_timing |= {cfg_view.sc[sc].timing_window, cfg_view.sc[sc].timing_prev,
-                        cfg_view.sc[sc].timing} != {prev_cfg_q.sc[sc].timing_window,
-                        prev_cfg_q.sc[sc].timing_prev, prev_cfg_q.sc[sc].timing};
-      change_refresh |= refresh_of(cfg_view.sc[sc]) != refresh_of(prev_cfg_q.sc[sc]);
-      change_sched |= sched_of(cfg_view.sc[sc]) != sched_of(prev_cfg_q.sc[sc]);
-      window_open |= cfg_view.sc[sc].timing_window;
+    boot_d = boot_q;
+    cfg_d = cfg_q;
+    link_d = link_q;
+    table_d = table_q;
+    link_send_d = link_send_q && !link_ready_i;
+    open_d = open_q;
+    live_d = live_q;
+    aborted_d = aborted_q;
+    image_d = image_q;
+    age_d = age_q;
+    step_d = step_q;
+    hold_d = hold_q;
+    count_d = count_q;
+    window_d = window_q;
+    done_d = done_q && !done_ready_i;
+    held_d = held_q;
+    answer_d = answer_q;
+
+    // Bring-up after a datapath reset
+    unique case (boot_q)
+      BOOT_LINK:  if (init_start_o) boot_d = BOOT_TABLE;
+      BOOT_TABLE: if (init_done_i) boot_d = BOOT_SETUP;
+      BOOT_SETUP: if (rank_stat_i.setup_done) boot_d = BOOT_RUN;
+      default:    ;
+    endcase
+
+    // The last answer goes again when the register domain leaves reset,
+    // unless an image is open or arrives now
+    if (reg_rst_ni && !reg_up_q && !open_q && !xfer_valid_i && !held_q &&
+        (answer_q.result != COMMIT_NONE)) begin
+      done_d = 1'b1;
     end
-  end
 
-  assign change_scrub  = cfg_view.scrub_rate != prev_cfg_q.scrub_rate;
-  assign change_retire = cfg_view.retired != prev_cfg_q.retired;
-  assign change_link   = (link_view != prev_link_q) || (link_valid_o && !prev_link_valid_q);
-  logic [$bits(addr_map_t)+37:0] fixed_now, fixed_prev, fixed_before;
-
-  assign fixed_now = fixed_of(cfg_view);
-  assign fixed_prev = fixed_of(prev_cfg_q);
-  assign fixed_before = fixed_of(before_q);
-  assign change_fixed = (fixed_now != fixed_prev) || (table_view != prev_table_q);
-  assign changes = {
-    change_link, change_retire, change_scrub, change_sched, change_refresh, change_timing
-  };
-  assign change_any = (changes != '0) || change_fixed;
-
-  // Lowest and highest stage changed in this cycle
-  stage_e change_low, change_high;
-
-  always_comb begin
-    change_low  = STAGE_NONE;
-    change_high = STAGE_NONE;
-    for (int stage = 6; stage >= 1; stage--) begin
-      if (changes[stage]) change_low = stage_e'(stage);
+    // A held answer goes once traffic runs, unless a later image is open and answers for it
+    if (held_q && (boot_q == BOOT_RUN) && !open_q && !xfer_valid_i) begin
+      done_d = 1'b1;
+      held_d = 1'b0;
     end
-    for (int stage = 1; stage <= 6; stage++) begin
-      if (changes[stage]) change_high = stage_e'(stage);
+
+    // New image, and a register reset within its first five cycles
+    if (xfer_valid_i && !open_q) begin
+      open_d = 1'b1;
+      live_d = 1'b0;
+      image_d = xfer;
+      age_d = 3'd1;
+      aborted_d = !reg_rst_ni;
+    end else if (open_q && (age_q < 3'(SETTLE))) begin
+      age_d = age_q + 1'b1;
+      if (!reg_rst_ni) aborted_d = 1'b1;
+    end
+
+    if (settled) begin
+      if (aborted_q) begin
+        // A held answer stands, because its commit is in force
+        open_d = 1'b0;
+        if (!held_q) begin
+          answer_d = '{ticket: image_q.ticket, result: COMMIT_ABORTED};
+          done_d   = 1'b1;
+        end
+      end else if (boot_q == BOOT_COPY) begin
+        // Loaded whole, answered now or once traffic runs
+        open_d = 1'b0;
+        cfg_d  = image_q.mem;
+        for (int sc = 0; sc < NUM_SC; sc++) begin
+          cfg_d.sc[sc].timing_prev   = image_q.mem.sc[sc].timing;
+          cfg_d.sc[sc].timing_window = 1'b0;
+        end
+        link_d = image_q.link;
+        link_send_d = 1'b1;
+        table_d = table_of(image_q);
+        boot_d = BOOT_LINK;
+        answer_d = '{ticket: image_q.ticket, result: COMMIT_APPLIED};
+        if (image_q.unanswered) held_d = 1'b1;
+        else done_d = 1'b1;
+      end else if (boot_q == BOOT_RUN) begin
+        live_d = 1'b1;
+        step_d = 3'd1;
+        hold_d = HOLD_NONE;
+      end
+    end
+
+    // Live steps: one per cycle, a waiting step holds the next one back
+    if (live_q) begin
+      unique case (hold_q)
+        HOLD_WINDOW: begin
+          if (count_q + 1'b1 == window_q) begin
+            hold_d = HOLD_NONE;
+            for (int sc = 0; sc < NUM_SC; sc++) begin
+              if (named[sc]) begin
+                cfg_d.sc[sc].timing_prev   = cfg_q.sc[sc].timing;
+                cfg_d.sc[sc].timing_window = 1'b0;
+              end
+            end
+          end else begin
+            count_d = count_q + 1'b1;
+          end
+        end
+
+        HOLD_RATE, HOLD_OUT: begin
+          if ((hold_q == HOLD_RATE) ? rate_reached : out_reached) begin
+            hold_d = HOLD_NONE;
+          end else if (wait_over) begin
+            hold_d   = HOLD_NONE;
+            live_d   = 1'b0;
+            open_d   = 1'b0;
+            answer_d = '{ticket: image_q.ticket, result: COMMIT_TIMEOUT};
+            done_d   = 1'b1;
+            held_d   = 1'b0;
+          end else begin
+            count_d = count_q + 1'b1;
+          end
+        end
+
+        default: begin
+          step_d  = step_q + 1'b1;
+          count_d = '0;
+          unique case (step_q)
+            3'd1: begin
+              if (image_q.groups[GRP_TIMING]) begin
+                hold_d   = HOLD_WINDOW;
+                window_d = window_length;
+                for (int sc = 0; sc < NUM_SC; sc++) begin
+                  if (named[sc]) begin
+                    cfg_d.sc[sc].timing_prev   = cfg_q.sc[sc].timing;
+                    cfg_d.sc[sc].timing        = image_q.mem.sc[sc].timing;
+                    cfg_d.sc[sc].timing_window = 1'b1;
+                  end
+                end
+              end
+            end
+
+            3'd2: begin
+              if (image_q.groups[GRP_REFRESH]) begin
+                hold_d = HOLD_RATE;
+                cfg_d.power = image_q.mem.power;
+                for (int sc = 0; sc < NUM_SC; sc++) begin
+                  if (named[sc]) begin
+                    cfg_d.sc[sc].ref_2x       = image_q.mem.sc[sc].ref_2x;
+                    cfg_d.sc[sc].ref_sb       = image_q.mem.sc[sc].ref_sb;
+                    cfg_d.sc[sc].ref_postpone = image_q.mem.sc[sc].ref_postpone;
+                    cfg_d.sc[sc].ref_pullin   = image_q.mem.sc[sc].ref_pullin;
+                    cfg_d.sc[sc].t_refi       = image_q.mem.sc[sc].t_refi;
+                  end
+                end
+              end
+            end
+
+            3'd3: begin
+              if (image_q.groups[GRP_SCHED]) begin
+                for (int sc = 0; sc < NUM_SC; sc++) begin
+                  if (named[sc]) begin
+                    cfg_d.sc[sc].page_policy = image_q.mem.sc[sc].page_policy;
+                    cfg_d.sc[sc].page_idle   = image_q.mem.sc[sc].page_idle;
+                    cfg_d.sc[sc].wm_low      = image_q.mem.sc[sc].wm_low;
+                    cfg_d.sc[sc].wm_high     = image_q.mem.sc[sc].wm_high;
+                    cfg_d.sc[sc].qos_class   = image_q.mem.sc[sc].qos_class;
+                  end
+                end
+              end
+            end
+
+            3'd4: if (image_q.groups[GRP_SCRUB]) cfg_d.scrub_rate = image_q.mem.scrub_rate;
+
+            3'd5: begin
+              if (image_q.groups[GRP_RETIRE]) begin
+                hold_d = HOLD_OUT;
+                cfg_d.retired = (cfg_q.retired & ~named_ranks) | (image_q.mem.retired & named_ranks);
+              end
+            end
+
+            default: begin
+              if (image_q.groups[GRP_LINK]) begin
+                link_d = image_q.link;
+                link_send_d = 1'b1;
+              end
+              live_d   = 1'b0;
+              open_d   = 1'b0;
+              answer_d = '{ticket: image_q.ticket, result: COMMIT_APPLIED};
+              done_d   = 1'b1;
+              held_d   = 1'b0;
+            end
+          endcase
+        end
+      endcase
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q         <= 1'b0;
-      whole_q           <= 1'b0;
-      run_q             <= 1'b0;
-      aborted_q         <= 1'b0;
-      image_q           <= '0;
-      before_q          <= '0;
-      before_link_q     <= '0;
-      prev_cfg_q        <= '0;
-      prev_link_q       <= '0;
-      prev_table_q      <= '0;
-      age_q             <= '0;
-      stage_q           <= STAGE_NONE;
-      rate_wait_q       <= 1'b0;
-      retire_wait_q     <= 1'b0;
-      rate_off_q        <= '0;
-      out_off_q         <= '0;
-      open_q            <= '0;
-      window_was_q      <= '0;
-      prev_link_valid_q <= 1'b0;
-      prev_done_q       <= 1'b0;
-      prev_take_q       <= 1'b0;
-      prev_answer_q     <= '0;
-      last_answer_q     <= '0;
-      answered_q        <= 1'b0;
-      resend_ok_q       <= 1'b0;
-      resend_due_q      <= 1'b0;
-      prev_reg_up_q     <= 1'b1;
-      init_started_q    <= 1'b0;
-      init_done_seen_q  <= 1'b0;
-      setup_seen_q      <= 1'b0;
-      started_q         <= 1'b0;
+      boot_q      <= BOOT_COPY;
+      cfg_q       <= '0;
+      link_q      <= '0;
+      table_q     <= '0;
+      link_send_q <= 1'b0;
+      link_idle_q <= 1'b0;
+      open_q      <= 1'b0;
+      live_q      <= 1'b0;
+      aborted_q   <= 1'b0;
+      image_q     <= '0;
+      age_q       <= '0;
+      step_q      <= '0;
+      hold_q      <= HOLD_NONE;
+      count_q     <= '0;
+      window_q    <= '0;
+      done_q      <= 1'b0;
+      held_q      <= 1'b0;
+      reg_up_q    <= 1'b1;
+      answer_q    <= '{ticket: 1'b0, result: COMMIT_NONE};
     end else begin
-      // Image and the settings in force when it arrived
-      if (take_image) begin
-        pending_q     <= 1'b1;
-        whole_q       <= full_req_o;
-        run_q         <= traffic_en_o;
-        aborted_q     <= !reg_rst_ni;
-        image_q       <= xfer;
-        before_q      <= cfg_view;
-        before_link_q <= link_view;
-        age_q         <= AGE_W'(1);
-        stage_q       <= STAGE_NONE;
-        rate_wait_q   <= 1'b0;
-        retire_wait_q <= 1'b0;
-      end else if (pending_q) begin
-        if (new_answer) pending_q <= 1'b0;
-        if (age_q != '1) age_q <= age_q + 1'b1;
-        if (!reg_rst_ni && (age_q <= AGE_W'(SETTLE_CYCLES))) aborted_q <= 1'b1;
-        if (change_high > stage_q) stage_q <= change_high;
-        rate_wait_q   <= (rate_wait_q || change_refresh) && !rate_match;
-        retire_wait_q <= (retire_wait_q || change_retire) && !out_match;
-      end
-
-      // Consecutive cycles with the ranks away from the settings
-      // counted from the image or the group's change, whichever is later
-      if (rate_match || take_image) rate_off_q <= '0;
-      else if (change_refresh) rate_off_q <= RUN_W'(1);
-      else if (rate_off_q != RUN_W'(WAIT_CYCLES)) rate_off_q <= rate_off_q + 1'b1;
-      if (out_match || take_image) out_off_q <= '0;
-      else if (change_retire) out_off_q <= RUN_W'(1);
-      else if (out_off_q != RUN_W'(WAIT_CYCLES)) out_off_q <= out_off_q + 1'b1;
-
-      for (int sc = 0; sc < NUM_SC; sc++) begin
-        window_was_q[sc] <= cfg_view.sc[sc].timing_window;
-        if (!cfg_view.sc[sc].timing_window) open_q[sc] <= '0;
-        else if (open_q[sc] != '1) open_q[sc] <= open_q[sc] + 1'b1;
-      end
-
-      prev_cfg_q        <= cfg_view;
-      prev_link_q       <= link_view;
-      prev_table_q      <= table_view;
-      prev_link_valid_q <= link_valid_o;
-      prev_done_q       <= done_valid_o;
-      prev_take_q       <= done_valid_o && done_ready_i;
-      prev_answer_q     <= answer_o;
-
-      // Answers, and the one due again after a register-domain reset
-      if (new_answer) begin
-        last_answer_q <= answer_o;
-        answered_q    <= 1'b1;
-      end
-      if (!reg_rst_ni || !prev_reg_up_q) resend_ok_q <= 1'b1;
-      else if (new_answer) resend_ok_q <= 1'b0;
-      prev_reg_up_q <= reg_rst_ni;
-      resend_due_q <= reg_rst_ni && !prev_reg_up_q && !pending_q && !xfer_valid_i &&
-          (answered_q || new_answer);
-
-      // Bring-up
-      started_q <= 1'b1;
-      if (init_start_o) init_started_q <= 1'b1;
-      if (init_done_i && init_started_q) init_done_seen_q <= 1'b1;
-      if (setup_o && rank_stat_i.setup_done) setup_seen_q <= 1'b1;
+      boot_q      <= boot_d;
+      cfg_q       <= mem_cfg_t'(cfg_d & CFG_BITS);
+      link_q      <= link_cfg_t'(link_d & LINK_BITS);
+      table_q     <= table_d;
+      link_send_q <= link_send_d;
+      link_idle_q <= (boot_q == BOOT_LINK) && !link_send_q && !init_start_o;
+      open_q      <= open_d;
+      live_q      <= live_d;
+      aborted_q   <= aborted_d;
+      image_q     <= image_d;
+      age_q       <= age_d;
+      step_q      <= step_d;
+      hold_q      <= hold_d;
+      count_q     <= count_d;
+      window_q    <= window_d;
+      done_q      <= done_d;
+      held_q      <= held_d;
+      reg_up_q    <= reg_rst_ni;
+      answer_q    <= answer_d;
     end
   end
 
-  // Neighbour rules
-  // Some are read only by the formal branch
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Neighbours: one image at a time and none while an answer waits, a whole
+  // image only on request, limits within the reduced size, and the table
+  // done only between its start and the next datapath reset
   logic xfer_legal, init_legal;
 
   assign xfer_legal = !xfer_valid_i ||
-      (!pending_q && !done_valid_o && (!xfer_i.full || full_req_o));
-  assign init_legal = (!init_done_i || init_started_q) && (!init_done_seen_q || init_done_i);
+      (!open_q && !done_valid_o && (!xfer_i.full || full_req_o) &&
+       (32'(xfer_i.wait_limit) <= WAIT_MAX));
+  assign init_legal = ((boot_q != BOOT_COPY && boot_q != BOOT_LINK) || !init_done_i) &&
+      ((boot_q != BOOT_SETUP && boot_q != BOOT_RUN) || init_done_i);
 
-  // Nothing changes between commits, nor while an image settles
-  logic quiet_ok, settle_ok;
-
-  assign quiet_ok = pending_q || !change_any;
-  assign settle_ok = !settling || (cfg_view == before_q && link_view == before_link_q &&
-                                   table_view == prev_table_q);
-
-  // An aborted image changes nothing
-  logic abort_ok;
-
-  assign abort_ok = !(pending_q && aborted_q) ||
-      (cfg_view == before_q && link_view == before_link_q && !change_any);
-
-  // A live commit changes one group per cycle, in the fixed order, each after
-  // the one before is complete, and only to the image's values on the named
-  // sub-channels
-  logic order_ok, one_group_ok, after_wait_ok, fixed_ok;
-  logic [NUM_SC-1:0] group_sc;
-  logic group_ok;
-
-  assign order_ok = whole_q || !pending_q || change_low == STAGE_NONE || (change_low >= stage_q);
-  assign one_group_ok = whole_q || !pending_q || ((changes & (changes - 1'b1)) == '0);
-  assign after_wait_ok = whole_q || !pending_q ||
-      ((!(change_refresh || change_sched || change_scrub || change_retire || change_link) ||
-        (window_was_q == '0)) &&
-       (!(change_sched || change_scrub || change_retire || change_link) || !rate_wait_q) &&
-       (!change_link || !retire_wait_q));
-  assign fixed_ok = whole_q || !change_fixed;
-
-  logic [NUM_SC-1:0] refresh_sc, sched_sc, timing_sc;
+  // Port rules against the model
+  logic window_ok, refresh_ok, sched_ok, scrub_ok, retire_ok, fixed_ok, link_ok, answer_ok;
+  logic answer_hold_ok;
+  logic boot_ok, table_start_ok, table_due_ok;
+  logic [NUM_SC-1:0] window_sc, refresh_sc, sched_sc;
 
   always_comb begin
     for (int sc = 0; sc < NUM_SC; sc++) begin
-      logic allowed;
-      allowed = named[sc] && pending_q && !whole_q;
-      refresh_sc[sc] = (allowed && image_q.groups[GRP_REFRESH]) ?
-          refresh_of(cfg_view.sc[sc]) == refresh_of(image_q.mem.sc[sc]) : 1'b0;
-      refresh_sc[sc] |= refresh_of(cfg_view.sc[sc]) == refresh_of(prev_cfg_q.sc[sc]);
-      sched_sc[sc] = (allowed && image_q.groups[GRP_SCHED]) ?
-          sched_of(cfg_view.sc[sc]) == sched_of(image_q.mem.sc[sc]) : 1'b0;
-      sched_sc[sc] |= sched_of(cfg_view.sc[sc]) == sched_of(prev_cfg_q.sc[sc]);
-      timing_sc[sc] = (allowed && image_q.groups[GRP_TIMING]) ?
-          cfg_view.sc[sc].timing == image_q.mem.sc[sc].timing : 1'b0;
-      timing_sc[sc] |= cfg_view.sc[sc].timing == prev_cfg_q.sc[sc].timing;
-      group_sc[sc] = refresh_sc[sc] && sched_sc[sc] && timing_sc[sc];
+      window_sc[sc] = cfg_seen.sc[sc].timing == cfg_q.sc[sc].timing &&
+          cfg_seen.sc[sc].timing_prev == cfg_q.sc[sc].timing_prev &&
+          cfg_seen.sc[sc].timing_window == cfg_q.sc[sc].timing_window;
+      refresh_sc[sc] = cfg_seen.sc[sc].ref_2x == cfg_q.sc[sc].ref_2x &&
+          cfg_seen.sc[sc].ref_sb == cfg_q.sc[sc].ref_sb &&
+          cfg_seen.sc[sc].ref_postpone == cfg_q.sc[sc].ref_postpone &&
+          cfg_seen.sc[sc].ref_pullin == cfg_q.sc[sc].ref_pullin &&
+          cfg_seen.sc[sc].t_refi == cfg_q.sc[sc].t_refi;
+      sched_sc[sc] = cfg_seen.sc[sc].page_policy == cfg_q.sc[sc].page_policy &&
+          cfg_seen.sc[sc].page_idle == cfg_q.sc[sc].page_idle &&
+          cfg_seen.sc[sc].wm_low == cfg_q.sc[sc].wm_low &&
+          cfg_seen.sc[sc].wm_high == cfg_q.sc[sc].wm_high &&
+          cfg_seen.sc[sc].qos_class == cfg_q.sc[sc].qos_class;
     end
   end
 
-  assign group_ok = whole_q || (group_sc == '1 &&
-      (cfg_view.power == prev_cfg_q.power ||
-       (pending_q && image_q.groups[GRP_REFRESH] && cfg_view.power == image_q.mem.power)) &&
-      (cfg_view.scrub_rate == prev_cfg_q.scrub_rate ||
-       (pending_q && image_q.groups[GRP_SCRUB] && cfg_view.scrub_rate == image_q.mem.scrub_rate)) &&
-      (cfg_view.retired == prev_cfg_q.retired ||
-       (pending_q && image_q.groups[GRP_RETIRE] &&
-        cfg_view.retired == ((prev_cfg_q.retired & ~named_ranks) |
-                              (image_q.mem.retired & named_ranks)))) &&
-      (link_view == prev_link_q ||
-       (pending_q && image_q.groups[GRP_LINK] && link_view == image_q.link)));
-
-  // Timing window: opens with the image's set in force and the set of the
-  // image's arrival as the previous one, holds both, closes after exactly the
-  // window length, and leaves both sets equal
-  logic [NUM_SC-1:0] window_rise_sc, window_hold_sc, window_length_sc, window_closed_sc;
-  logic window_rise_ok, window_hold_ok, window_length_ok, window_closed_ok;
-
-  always_comb begin
-    for (int sc = 0; sc < NUM_SC; sc++) begin
-      window_rise_sc[sc] = !(cfg_view.sc[sc].timing_window && !window_was_q[sc]) ||
-          (pending_q && !whole_q && named[sc] && image_q.groups[GRP_TIMING] &&
-           cfg_view.sc[sc].timing == image_q.mem.sc[sc].timing &&
-           cfg_view.sc[sc].timing_prev == before_q.sc[sc].timing);
-      window_hold_sc[sc] = !(cfg_view.sc[sc].timing_window && window_was_q[sc]) ||
-          (cfg_view.sc[sc].timing == prev_cfg_q.sc[sc].timing &&
-           cfg_view.sc[sc].timing_prev == prev_cfg_q.sc[sc].timing_prev);
-      window_length_sc[sc] = !(window_was_q[sc] && !cfg_view.sc[sc].timing_window) ||
-          (32'(open_q[sc]) == 32'(window_length));
-      window_closed_sc[sc] = cfg_view.sc[sc].timing_window ||
-          cfg_view.sc[sc].timing_prev == cfg_view.sc[sc].timing;
-    end
-  end
-
-  assign window_rise_ok   = window_rise_sc == '1;
-  assign window_hold_ok   = window_hold_sc == '1;
-  assign window_length_ok = window_length_sc == '1;
-  assign window_closed_ok = window_closed_sc == '1;
-
-  // Answers: exactly one per image with its ticket, aborted exactly when a
-  // register-domain reset came within the settle time, timed out only after
-  // a full wait, and otherwise applied with every named group in force.
-  // Another answer only repeats the last one after a register-domain reset.
-  logic answer_ok, applied_ok, timeout_ok, resend_ok, resend_due_ok, stable_ok, bound_ok;
-  logic [NUM_SC-1:0] applied_sc;
-
-  always_comb begin
-    for (int sc = 0; sc < NUM_SC; sc++) begin
-      logic take;
-      take = named[sc];
-      applied_sc[sc] = !cfg_view.sc[sc].timing_window &&
-          (cfg_view.sc[sc].timing ==
-           ((take && image_q.groups[GRP_TIMING]) ? image_q.mem.sc[sc].timing :
-                                                     before_q.sc[sc].timing)) &&
-          (refresh_of(cfg_view.sc[sc]) == refresh_of((take && image_q.groups[GRP_REFRESH]) ?
-                                                     image_q.mem.sc[sc] : before_q.sc[sc])) &&
-          (sched_of(cfg_view.sc[sc]) ==
-           sched_of((take && image_q.groups[GRP_SCHED]) ? image_q.mem.sc[sc] : before_q.sc[sc]));
-    end
-  end
-
-  assign answer_ok = !(new_answer && pending_q) ||
-      (answer_o.ticket == image_q.ticket && answer_o.result != COMMIT_NONE &&
-       ((answer_o.result == COMMIT_ABORTED) == aborted_q));
-  logic applied_whole, applied_channel;
-  logic [NUM_SC*NUM_RANKS-1:0] retired_new;
-
-  assign retired_new = (before_q.retired & ~named_ranks) | (image_q.mem.retired & named_ranks);
-  mem_cfg_t whole_cfg;
-  table_t   whole_table;
-
-  assign whole_cfg = whole_of(image_q.mem);
-  assign whole_table = table_of(image_q);
-  assign applied_whole = cfg_view == whole_cfg && link_view == image_q.link &&
-      table_view == whole_table;
-  assign applied_channel = fixed_now == fixed_before &&
-      cfg_view.power == (image_q.groups[GRP_REFRESH] ? image_q.mem.power : before_q.power) &&
-      cfg_view.scrub_rate ==
-      (image_q.groups[GRP_SCRUB] ? image_q.mem.scrub_rate : before_q.scrub_rate) &&
-      cfg_view.retired == (image_q.groups[GRP_RETIRE] ? retired_new : before_q.retired) &&
-      link_view == (image_q.groups[GRP_LINK] ? image_q.link : before_link_q);
-  assign applied_ok = !(new_answer && pending_q && answer_o.result == COMMIT_APPLIED) ||
-      (whole_q ? applied_whole : (applied_sc == '1 && applied_channel));
-  assign timeout_ok = !(new_answer && pending_q && answer_o.result == COMMIT_TIMEOUT) ||
-      (!whole_q && !change_link && link_view == before_link_q &&
-       ((image_q.groups[GRP_REFRESH] && 32'(rate_off_q) >= WAIT_CYCLES) ||
-        (image_q.groups[GRP_RETIRE] && 32'(out_off_q) >= WAIT_CYCLES)));
-  assign resend_ok = !(new_answer && !pending_q) ||
-      (answered_q && resend_ok_q && answer_o == last_answer_q);
-  assign resend_due_ok = !resend_due_q || done_valid_o;
-  assign stable_ok = !(prev_done_q && !prev_take_q) || (done_valid_o && answer_o == prev_answer_q);
-  assign bound_ok = !(pending_q && run_q) || (32'(age_q) <= ANSWER_BOUND);
-
-  // Bring-up: the table only after the first image and the link settings,
-  // setup only after the table, traffic only after both
-  logic traffic_ok, setup_ok, init_ok;
-
-  assign traffic_ok = !traffic_en_o || (init_done_seen_q && setup_seen_q);
-  assign setup_ok = !setup_o || init_done_seen_q;
-  assign init_ok = !init_start_o || (started_q && !link_valid_o && !full_req_o);
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign window_ok = window_sc == '1;
+  assign refresh_ok = refresh_sc == '1 && cfg_seen.power == cfg_q.power;
+  assign sched_ok = sched_sc == '1;
+  assign scrub_ok = cfg_seen.scrub_rate == cfg_q.scrub_rate;
+  assign retire_ok = cfg_seen.retired == cfg_q.retired;
+  assign fixed_ok = cfg_seen.map == cfg_q.map && cfg_seen.capacity == cfg_q.capacity &&
+      cfg_seen.cl == cfg_q.cl && cfg_seen.cwl == cfg_q.cwl && init_table_o == table_q;
+  assign link_ok = link_valid_o == link_send_q && link_seen == link_q;
+  assign answer_ok = done_valid_o == done_q && (!done_q || answer_o == answer_q);
+  assign answer_hold_ok = !offered_q || (done_valid_o && answer_o == offered_answer_q);
+  assign boot_ok = full_req_o == (boot_q == BOOT_COPY) && setup_o == (boot_q == BOOT_SETUP) &&
+      traffic_en_o == (boot_q == BOOT_RUN);
+  assign table_start_ok = !init_start_o || (boot_q == BOOT_LINK && !link_send_q);
+  assign table_due_ok = init_start_o || !(link_idle_q && boot_q == BOOT_LINK && !link_send_q);
 
 `ifdef FORMAL
 
-  always_comb assume (rst_ni == !init_q);
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) init_q <= 1'b0;
+
+  always_comb begin
+    if (init_q) assume (!rst_ni);
+  end
 
   always_ff @(posedge clk_i) begin
-    if (!init_q) begin
+    if (!init_q && rst_ni) begin
       m_xfer : assume (xfer_legal);
       m_init : assume (init_legal);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (!init_q) begin
-      a_quiet : assert (quiet_ok);
-      a_settle : assert (settle_ok);
-      a_abort : assert (abort_ok);
-      a_order : assert (order_ok);
-      a_one_group : assert (one_group_ok);
-      a_after_wait : assert (after_wait_ok);
+    if (!init_q && rst_ni) begin
+      a_window : assert (window_ok);
+      a_refresh : assert (refresh_ok);
+      a_sched : assert (sched_ok);
+      a_scrub : assert (scrub_ok);
+      a_retire : assert (retire_ok);
       a_fixed : assert (fixed_ok);
-      a_group : assert (group_ok);
-      a_window_rise : assert (window_rise_ok);
-      a_window_hold : assert (window_hold_ok);
-      a_window_length : assert (window_length_ok);
-      a_window_closed : assert (window_closed_ok);
+      a_link : assert (link_ok);
       a_answer : assert (answer_ok);
-      a_applied : assert (applied_ok);
-      a_timeout : assert (timeout_ok);
-      a_resend : assert (resend_ok);
-      a_resend_due : assert (resend_due_ok);
-      a_stable : assert (stable_ok);
-      a_bound : assert (bound_ok);
-      a_traffic : assert (traffic_ok);
-      a_setup : assert (setup_ok);
-      a_init : assert (init_ok);
+      a_answer_hold : assert (answer_hold_ok);
+      a_boot : assert (boot_ok);
+      a_table_start : assert (table_start_ok);
+      a_table_due : assert (table_due_ok);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (!init_q) begin
-      c_window : cover (window_was_q[0] && !cfg_view.sc[0].timing_window && open_q[0] > 3);
-      c_one_sc : cover (cfg_view.sc[1].timing_window && !cfg_view.sc[0].timing_window);
-      c_aborted : cover (new_answer && pending_q && answer_o.result == COMMIT_ABORTED);
-      c_timeout : cover (new_answer && pending_q && answer_o.result == COMMIT_TIMEOUT);
+    if (!init_q && rst_ni) begin
+      c_window_long :
+      cover (hold_q == HOLD_WINDOW && count_q + 1'b1 == window_q &&
+                             window_q == HOLD_W'(WINDOW_MAX));
+      c_window_one : cover (cfg_seen.sc[1].timing_window && !cfg_seen.sc[0].timing_window);
+      c_aborted : cover (settled && aborted_q && boot_q == BOOT_RUN);
+      c_rate_timeout :
+      cover (live_q && hold_q == HOLD_RATE && !rate_reached && wait_over && image_q.wait_limit > 1);
+      c_out_timeout : cover (live_q && hold_q == HOLD_OUT && !out_reached && wait_over);
+      c_zero_timeout :
+      cover (live_q && hold_q != HOLD_NONE && hold_q != HOLD_WINDOW &&
+                              image_q.wait_limit == '0 && done_d && !done_q);
       c_retired :
-      cover (new_answer && pending_q && run_q && image_q.groups[GRP_RETIRE] &&
-                         answer_o.result == COMMIT_APPLIED && cfg_view.retired != '0);
-      c_resend : cover (new_answer && !pending_q && traffic_en_o);
+      cover (live_q && step_q == 3'd6 && hold_q == HOLD_NONE &&
+                         image_q.groups[GRP_RETIRE] && cfg_q.retired != '0);
+      c_resend :
+      cover (reg_rst_ni && !reg_up_q && !open_q && !xfer_valid_i && !held_q &&
+                        answer_q.result != COMMIT_NONE && boot_q == BOOT_RUN);
+      c_held : cover (held_q && boot_q == BOOT_RUN && !open_q && !xfer_valid_i);
     end
   end
 
@@ -625,30 +587,19 @@ module lmb_cfg_seq_formal
   `LMB_ASSUME(m_xfer, xfer_legal, clk_i, rst_ni)
   `LMB_ASSUME(m_init, init_legal, clk_i, rst_ni)
 
-  `LMB_ASSERT(a_quiet, !pending_q |-> !change_any, clk_i, rst_ni)
-  `LMB_ASSERT(a_settle, settle_ok, clk_i, rst_ni)
-  `LMB_ASSERT(a_abort, pending_q && aborted_q |-> abort_ok, clk_i, rst_ni)
-  `LMB_ASSERT(a_order, order_ok, clk_i, rst_ni)
-  `LMB_ASSERT(a_one_group, pending_q && !whole_q |-> $onehot0(changes) && one_group_ok, clk_i,
-              rst_ni)
-  `LMB_ASSERT(a_after_wait, after_wait_ok, clk_i, rst_ni)
-  `LMB_ASSERT(a_fixed, !whole_q |-> !change_fixed, clk_i, rst_ni)
-  `LMB_ASSERT(a_group, group_ok, clk_i, rst_ni)
-  `LMB_ASSERT(a_window_rise, window_rise_ok, clk_i, rst_ni)
-  `LMB_ASSERT(a_window_hold, window_hold_ok, clk_i, rst_ni)
-  `LMB_ASSERT(a_window_length, window_length_ok, clk_i, rst_ni)
-  `LMB_ASSERT(a_window_closed, window_closed_ok, clk_i, rst_ni)
-  `LMB_ASSERT(a_answer, new_answer && pending_q |-> answer_ok, clk_i, rst_ni)
-  `LMB_ASSERT(a_applied, applied_ok, clk_i, rst_ni)
-  `LMB_ASSERT(a_timeout, timeout_ok, clk_i, rst_ni)
-  `LMB_ASSERT(a_resend, new_answer && !pending_q |-> resend_ok, clk_i, rst_ni)
-  `LMB_ASSERT(a_resend_due, resend_due_q |-> done_valid_o, clk_i, rst_ni)
-  `LMB_ASSERT(a_stable, done_valid_o && !done_ready_i |=> done_valid_o && $stable(answer_o), clk_i,
-              rst_ni)
-  `LMB_ASSERT(a_bound, pending_q && run_q |-> bound_ok, clk_i, rst_ni)
-  `LMB_ASSERT(a_traffic, traffic_en_o |-> traffic_ok, clk_i, rst_ni)
-  `LMB_ASSERT(a_setup, setup_o |-> setup_ok, clk_i, rst_ni)
-  `LMB_ASSERT(a_init, init_start_o |-> init_ok, clk_i, rst_ni)
+  `LMB_ASSERT(a_window, window_ok, clk_i, rst_ni)
+  `LMB_ASSERT(a_refresh, refresh_ok, clk_i, rst_ni)
+  `LMB_ASSERT(a_sched, sched_ok, clk_i, rst_ni)
+  `LMB_ASSERT(a_scrub, scrub_ok, clk_i, rst_ni)
+  `LMB_ASSERT(a_retire, retire_ok, clk_i, rst_ni)
+  `LMB_ASSERT(a_fixed, fixed_ok, clk_i, rst_ni)
+  `LMB_ASSERT(a_link, link_ok, clk_i, rst_ni)
+  `LMB_ASSERT(a_answer, answer_ok, clk_i, rst_ni)
+  `LMB_ASSERT(a_answer_hold, done_valid_o && !done_ready_i |=> done_valid_o && $stable(answer_o),
+              clk_i, rst_ni)
+  `LMB_ASSERT(a_boot, boot_ok, clk_i, rst_ni)
+  `LMB_ASSERT(a_table_start, init_start_o |-> table_start_ok, clk_i, rst_ni)
+  `LMB_ASSERT(a_table_due, table_due_ok, clk_i, rst_ni)
 
 `endif
 

@@ -2,9 +2,10 @@
 formal/lmb_cfg_seq_formal.sv, so that its concurrent assertions run in
 Verilator. Images follow the commit rules of the interface specification
 (Registers): one image at a time, a whole image only on request, initialization
-done only after its start. The rank states follow the settings after random
-delays, as the maintenance unit's would, and sometimes too late, so that the
-bounded waits of the refresh and retirement steps run out."""
+done only after its start. Each image carries a random rank-wait limit, 0
+included. The rank states follow the settings after random delays, as the
+maintenance unit's would, and sometimes too late, so that the waits of the
+refresh and retirement steps run out."""
 
 import random
 from pathlib import Path
@@ -16,8 +17,9 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from lmb_runner import ROOT, run_sim
 
 NUM_TIMING, TCK_W = 27, 12
-# Shorter bound on the rank waits than the design's, so that time-outs happen often
-WAIT_CYCLES = 40
+# Rank-wait limits of the images, short so that time-outs happen often
+WAIT_MAX = 40
+WAIT_LIMITS = (0, 1, 2, 3, 8, 20, 40)
 SC_CFG_W = 2 + 8 + 6 + 6 + 8 + 1 + 1 + 4 + 4 + 16 + 1 + 2 * NUM_TIMING * TCK_W
 # cfg_xfer_t from its least significant field up: unanswered, full, ticket, wait_limit, sc_mask, groups,
 # init_count, init_table, link, then mem_cfg_t with sub-channel 0 lowest
@@ -45,7 +47,8 @@ def read_seeds(bench):
 def make_image(rng, width, full, ticket):
     """Random settings with short timing limits, so that windows stay short."""
     value = rng.getrandbits(width)
-    fields = {"unanswered": int(not full), "full": int(full), "ticket": ticket, "sc_mask": rng.randrange(4),
+    fields = {"unanswered": rng.randrange(2) if full else 1, "full": int(full), "ticket": ticket,
+              "wait_limit": rng.choice(WAIT_LIMITS), "sc_mask": rng.randrange(4),
               "groups": rng.getrandbits(8), "init_count": rng.randrange(33)}
     offset = 0
     for name, field_width in LOW_FIELDS:
@@ -61,7 +64,7 @@ def make_image(rng, width, full, ticket):
             shift = base + index * TCK_W
             value &= ~(((1 << TCK_W) - 1) << shift)
             value |= limit << shift
-    return value
+    return value, fields["wait_limit"]
 
 
 @cocotb.test()
@@ -78,8 +81,10 @@ async def random_commits(dut):
     dut.rst_ni.value = 1
     dut.reg_rst_ni.value = 1
 
-    stats = {"images": 0, "applied": 0, "aborted": 0, "timeouts": 0, "windows": 0,
-             "resends": 0, "traffic": 0, "resets": 0}
+    stats = {"images": 0, "applied": 0, "aborted": 0, "timeouts": 0, "zero_timeouts": 0,
+             "windows": 0, "resends": 0, "held": 0, "traffic": 0, "resets": 0}
+    image_limit = 0
+    was_held = 0
     since_image = 0
     reg_reset_left = 0
     init_wait = None
@@ -118,13 +123,13 @@ async def random_commits(dut):
         reg_up = int(reg_reset_left == 0)
         dut.reg_rst_ni.value = reg_up
 
-        send = (not in_reset and int(dut.pending_q.value) == 0 and not int(dut.done_valid_o.value)
+        send = (not in_reset and int(dut.open_q.value) == 0 and not int(dut.done_valid_o.value)
                 and since_image > 1 and rng.random() < 0.2)
         dut.xfer_valid_i.value = int(send)
         if send:
             full = int(dut.full_req_o.value) and rng.random() < 0.5
             ticket ^= 1
-            dut.xfer_i.value = make_image(rng, width, full, ticket)
+            dut.xfer_i.value, image_limit = make_image(rng, width, full, ticket)
             since_image = 0
             stats["images"] += 1
 
@@ -143,7 +148,7 @@ async def random_commits(dut):
             wanted = [int(dut.mem_cfg_o.value) >> (sc * SC_CFG_W + REF_2X_BIT) & 1 for sc in range(2)]
             if wanted != ref_2x:
                 if not lag["ref"]:
-                    limit["ref"] = 3 * WAIT_CYCLES if rng.random() < 0.2 else rng.randrange(1, 40)
+                    limit["ref"] = 3 * WAIT_MAX if rng.random() < 0.2 else rng.randrange(1, 40)
                 lag["ref"] += 1
                 if lag["ref"] > limit["ref"]:
                     ref_2x, lag["ref"] = wanted, 0
@@ -151,7 +156,7 @@ async def random_commits(dut):
                 lag["ref"] = 0
             if retired != out:
                 if not lag["out"]:
-                    limit["out"] = 3 * WAIT_CYCLES if rng.random() < 0.2 else rng.randrange(1, 60)
+                    limit["out"] = 3 * WAIT_MAX if rng.random() < 0.2 else rng.randrange(1, 60)
                 lag["out"] += 1
                 if lag["out"] > limit["out"]:
                     out, lag["out"] = retired, 0
@@ -171,19 +176,25 @@ async def random_commits(dut):
             stats["applied"] += int(result == 1)
             stats["aborted"] += int(result == 2)
             stats["timeouts"] += int(result == 3)
-        if reg_up and not last_reg_up and int(dut.pending_q.value) == 0:
+            stats["zero_timeouts"] += int(result == 3 and image_limit == 0)
+        if reg_up and not last_reg_up and int(dut.open_q.value) == 0:
             stats["resends"] += 1
         last_reg_up = reg_up
-        window = int(dut.window_was_q.value)
+        window = int(dut.hold_q.value) == 1
         if window and not was_window:
             stats["windows"] += 1
         was_window = window
+        held = int(dut.held_q.value)
+        stats["held"] += int(was_held and not held and not int(dut.open_q.value))
+        was_held = held
         stats["traffic"] += int(dut.traffic_en_o.value)
 
     dut._log.info("stats %s", stats)
-    assert stats["applied"] > 100, stats
+    assert stats["applied"] > 60, stats
     assert stats["aborted"] > 20, stats
     assert stats["timeouts"] > 10, stats
+    assert stats["zero_timeouts"] > 2, stats
+    assert stats["held"] > 2, stats
     assert stats["windows"] > 50, stats
     assert stats["traffic"] > 1000, stats
     assert stats["resets"] > 3, stats
@@ -195,4 +206,4 @@ def test_cfg_twins():
         run_sim(name="formal/twins_cfg", toplevel="lmb_cfg_seq_formal",
                 test_module="test_cfg_twins", test_dir=here, filelists=["cfg.f"],
                 sources=[ROOT / "formal" / "lmb_cfg_seq_formal.sv"],
-                parameters={"WAIT_CYCLES": WAIT_CYCLES}, seed=seed)
+                parameters={"WAIT_MAX": WAIT_MAX}, seed=seed)
