@@ -1174,7 +1174,8 @@ has. A ``COMMIT`` written just after a datapath reset can reach the memory
 domain before the committed copy is asked for. Its image then holds the
 committed copy, commit included, and is applied whole before the
 initialization, and the commit is answered in the first memory cycle of
-traffic.
+traffic, or by the committed copy if that arrives behind it (see
+`Commits`_).
 
 .. list-table::
    :header-rows: 1
