@@ -41,8 +41,9 @@ model          rumur on every ``model/*.m``            a model error or deadlock
                                                        does not build or runs past five minutes,
                                                        or no model
 mutants        ``scripts/mutants.py run``              any row neither killed, proved
-                                                       equivalent nor waived
-mutants-ci     ``scripts/mutants.py run --ci``         as mutants, for the enabled units only
+                                                       equivalent nor a waived survivor
+mutants-ci     ``scripts/mutants.py run --ci``         as mutants, and also a row whose result
+                                                       differs from its status in the table
 coverage       the test suite on models with line and  a figure under 90%, a cover point of the
                branch coverage, then                   test plan not hit, or a failed test
                ``scripts/coverage.py``                 (doc/coverage.rst)
@@ -294,6 +295,7 @@ line      line number
 old       the line as it is, without indentation
 new       the line with the fault
 test      pytest node that must catch it (``dv/unit/<unit>`` when drawn)
+proof     eqy file that proves the row equivalent, empty for most rows
 status    ``drawn``, or the last result written by ``run --record``
 waiver    reason the mutant may survive, empty for almost every row
 ========= ==============================================================
@@ -358,8 +360,8 @@ the test's run time on the unchanged tree (``--timeout-factor``), and at
 least 600 seconds (``--timeout``). Under ``--baseline`` the run time is that
 of ``make test``, and until ``make test`` has written it, the time that
 ``dv/conftest.py`` lists for the test. The build has a limit of its own of an
-hour, because a build time does not scale with the test. A row with a
-proof file ``formal/eqy/<row>.eqy`` is judged by eqy instead.
+hour, because a build time does not scale with the test. A row that names a
+proof file in its proof column is judged by eqy instead.
 
 ============= ===============================================================
 Result        Meaning
@@ -376,16 +378,20 @@ ambiguous     two lines equally near the recorded one hold the old text
 test fails    the test fails without the mutant too
 no test ran   pytest collected no test (exit 5), so the test column is wrong
 error N       pytest ended with exit code N (collection or usage error)
-not run       a waived row under ``--ci``
+no proof      the proof file named by the row is missing
 ============= ===============================================================
 
-The run fails on any result other than killed or equivalent on a row without
-a waiver, and on more than two waived rows in the table. A survivor gets a new
-test, or is proved equivalent with eqy, or is waived with the reason.
+The run fails on any result other than killed or equivalent, except survived
+on a waived row, and on more than two waived rows in the table. A survivor
+gets a new test, or is proved equivalent with eqy, or is waived with the
+reason. A row whose old text is gone or ambiguous is reported on its own line
+as an error, and must leave the table by hand.
 
-With ``--ci`` only the units listed in ``dv/mutants/enabled.txt`` run, and
-the waived rows do not. A unit is added there in the change where its own
-tests first pass, and a run with no unit listed fails. ``--unit`` and ``--id``
+Every row runs in every run, the waived ones too. With ``--ci`` the run also
+fails on a row whose result differs from its status column, so the committed
+table always holds the outcome of the last run and no row stays ``drawn``.
+Each row prints the CPU seconds of its lint, model build and run (or of its
+proof), and the run ends with their sum. ``--unit`` and ``--id``
 limit a run to one unit or to some rows, ``--jobs`` sets how many copies run
 at once, ``--proofs`` and ``--proof-jobs`` how many proofs and how many
 partitions of each, ``--keep`` keeps the mutated copies for debugging, and

@@ -19,13 +19,13 @@ import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from importlib.util import module_from_spec, spec_from_file_location
 from pathlib import Path
+from typing import NamedTuple, Optional
 
 ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
-ENABLED = ROOT / "dv" / "mutants" / "enabled.txt"
 EQY = ROOT / "formal" / "eqy"
 BUILD = ROOT / "build"
-COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "status", "waiver"]
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "proof", "status", "waiver"]
 MAX_WAIVED = 2
 NEAR = 200
 PASSING = ("killed", "equivalent")
@@ -250,17 +250,11 @@ def draw(args):
         name, new_code = choices[picker.randrange(len(choices))]
         new = (new_code.rstrip() + (" " + comment if comment else "")).strip()
         rows.append({"id": f"M{next_id:03d}", "unit": args.unit, "file": file, "line": number,
-                     "old": text, "new": new, "test": f"dv/unit/{args.unit}", "status": "drawn",
-                     "waiver": ""})
+                     "old": text, "new": new, "test": f"dv/unit/{args.unit}", "proof": "",
+                     "status": "drawn", "waiver": ""})
         print(f"M{next_id:03d} {file}:{number} ({name})\n  - {text}\n  + {new}")
         next_id += 1
     write_table(rows)
-
-
-def enabled_units():
-    if not ENABLED.exists():
-        return []
-    return [line.split("#")[0].strip() for line in ENABLED.read_text().splitlines() if line.split("#")[0].strip()]
 
 
 def normalize(text):
@@ -301,10 +295,42 @@ def mutate(row, source):
     return "".join(lines), number, where
 
 
+class Result(NamedTuple):
+    outcome: str
+    line: Optional[int] = None
+    seconds: Optional[float] = None
+    reason: str = ""
+    cpu: float = 0.0
+
+
+def run_counted(command, cwd, env, log_path, limit):
+    """Run command in a process group of its own with its output in log_path. limit() gives
+    the wall-clock limit in seconds, and may grow while the command runs. Returns the exit
+    code, or None on a time-out, the wall seconds and the CPU seconds of the command and
+    every child it waited for."""
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, cwd=cwd, env=env, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid == 0 and time.monotonic() - start > limit():
+            # eqy and pytest leave their children running when they are killed alone
+            os.killpg(process.pid, signal.SIGKILL)
+            pid, status, usage = os.wait4(process.pid, 0)
+            process.returncode = -signal.SIGKILL
+            return None, time.monotonic() - start, usage.ru_utime + usage.ru_stime
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return process.returncode, time.monotonic() - start, usage.ru_utime + usage.ru_stime
+        time.sleep(POLL if time.monotonic() - start > POLL else 0.2)
+
+
 def test_env(tree, build_only=False):
     env = dict(os.environ, LMB_ROOT=str(tree), LMB_BUILD=str(tree / "build"), COCOTB_MAX_FAILURES="1")
     env.setdefault("CCACHE_DIR", str(BUILD / "ccache"))
     env.pop("LMB_BUILD_ONLY", None)
+    env.pop("LMB_COVERAGE", None)
     if build_only:
         env["LMB_BUILD_ONLY"] = "1"
     return env
@@ -316,32 +342,21 @@ def pytest_command(test):
 
 
 def run_pytest(tree, test, limit, log_name="pytest.log", build_only=False):
-    """Run one pytest node in tree. limit() gives the wall-clock limit in seconds, and may
-    grow while the test runs. Returns the exit code, or None on a time-out, and the seconds."""
-    start = time.monotonic()
-    with open(tree / log_name, "w") as log:
-        process = subprocess.Popen(pytest_command(test), cwd=tree, env=test_env(tree, build_only),
-                                   stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
-        while True:
-            try:
-                code = process.wait(timeout=POLL)
-                return code, time.monotonic() - start
-            except subprocess.TimeoutExpired:
-                if time.monotonic() - start > limit():
-                    os.killpg(process.pid, signal.SIGKILL)
-                    process.wait()
-                    return None, time.monotonic() - start
+    """Run one pytest node in tree. Returns the exit code or None, the wall seconds and the
+    CPU seconds."""
+    return run_counted(pytest_command(test), tree, test_env(tree, build_only), tree / log_name, limit)
 
 
 def build_model(tree, test):
     """Build the test's model alone, so that the run after it is timed without the build.
-    Returns a result that ends the row, or None when the model is built."""
-    code, _ = run_pytest(tree, test, lambda: BUILD_TIMEOUT, "model.log", build_only=True)
+    Returns a result that ends the row, or None when the model is built, and the CPU
+    seconds of the build."""
+    code, _, cpu = run_pytest(tree, test, lambda: BUILD_TIMEOUT, "model.log", build_only=True)
     if code is None:
-        return "timeout"
+        return "timeout", cpu
     if code != 0 and COMPILE_ERROR.search((tree / "model.log").read_text(errors="replace")):
-        return "no build"
-    return None
+        return "no build", cpu
+    return None, cpu
 
 
 class Limit:
@@ -364,22 +379,23 @@ class Limit:
 
 def builds(tree, unit, file):
     """Lint the unit's own file list, or else every list that holds the file. A file in no list
-    is not built."""
+    is not built. Returns whether it builds and the CPU seconds of the lint."""
     env = dict(os.environ, LMB_ROOT=str(tree))
     lists = [flist for flist in sorted((tree / "rtl").glob("*.f"))
              if flist.name != "sim_models.f" and f"/{file}" in flist.read_text()]
     lists = [flist for flist in lists if flist.stem == unit] or lists
-    log = "" if lists else f"{file} is in no file list\n"
+    log, code, cpu = "" if lists else f"{file} is in no file list\n", 1, 0.0
     for flist in lists:
         top = flist.stem if flist.stem.startswith("lmb_") else f"lmb_{flist.stem}"
         command = ["verilator", "--lint-only", "--quiet-stats", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                    "--top-module", top, "-f", f"rtl/{flist.name}", "-f", "rtl/sim_models.f"]
-        result = subprocess.run(command, cwd=tree, env=env, capture_output=True, text=True)
-        log += result.stdout + result.stderr
-        if result.returncode != 0:
+        code, _, used = run_counted(command, tree, env, tree / "lint.log", lambda: BUILD_TIMEOUT)
+        cpu += used
+        log += (tree / "lint.log").read_text(errors="replace")
+        if code != 0:
             break
     (tree / "build.log").write_text(log)
-    return bool(lists) and result.returncode == 0
+    return bool(lists) and code == 0, cpu
 
 
 class Slots:
@@ -435,20 +451,22 @@ def first_failure(tree):
 
 
 def run_one(row, slot, limit, keep):
-    """Apply one row to a fresh copy, build its model and run its test. Returns the result,
-    the line, the seconds of the run and what ended it."""
+    """Apply one row to a fresh copy, build its model and run its test."""
     tree = fresh_copy(slot)
     text, number, where = mutate(row, tree / row["file"])
     if text is None:
-        return where, None, None, ""
+        return Result(where)
     (tree / row["file"]).write_text(text)
     seconds, reason = None, ""
-    if not builds(tree, row["unit"], row["file"]):
+    built, cpu = builds(tree, row["unit"], row["file"])
+    if not built:
         result = "no build"
     else:
-        result = build_model(tree, row["test"])
+        result, used = build_model(tree, row["test"])
+        cpu += used
         if result is None:
-            code, seconds = run_pytest(tree, row["test"], limit)
+            code, seconds, used = run_pytest(tree, row["test"], limit)
+            cpu += used
             result = judge(code, tree)
             reason = first_failure(tree) if result == "killed" else ""
     if keep:
@@ -456,7 +474,7 @@ def run_one(row, slot, limit, keep):
         shutil.rmtree(kept, ignore_errors=True)
         shutil.copytree(tree, kept, symlinks=True)
         print(f"{row['id']}: copy kept in {kept}")
-    return result, number, seconds, reason
+    return Result(result, number, seconds, reason, cpu)
 
 
 def result_name(nodeid):
@@ -515,20 +533,24 @@ def wait_for_models(folder):
 
 
 def unchanged_run(slot, test, args):
-    """Run the test on an unchanged copy. Returns the outcome and its run seconds."""
+    """Run the test on an unchanged copy. Returns the outcome, its run seconds and the CPU
+    seconds of the build and the run."""
     tree = fresh_copy(slot)
-    if build_model(tree, test) is not None:
-        return "no build", None
-    code, seconds = run_pytest(tree, test, Limit(test, args))
-    return ("passed" if code == 0 else "timeout" if code is None else f"exit {code}"), seconds
+    failed, cpu = build_model(tree, test)
+    if failed is not None:
+        return "no build", None, cpu
+    code, seconds, used = run_pytest(tree, test, Limit(test, args))
+    outcome = "passed" if code == 0 else "timeout" if code is None else f"exit {code}"
+    return outcome, seconds, cpu + used
 
 
-def run_job(rows, slots, args):
+def run_job(rows, slots, args, reference_cpu):
     """Rows that share a test file, in one slot. Each test must pass on an unchanged copy,
     because a test that fails there cannot judge a mutant. Without a baseline folder that run
     comes first, a failing test's rows are not run, and its run time sets the rows' limit.
     With one, the rows run first and the outcome of make test decides afterwards, and the
-    test runs here only if make test left no outcome for it."""
+    test runs here only if make test left no outcome for it. The CPU seconds of the runs on
+    the unchanged tree go into reference_cpu."""
     results = {}
     tests = sorted({row["test"] for row in rows})
     failing = set()
@@ -538,9 +560,10 @@ def run_job(rows, slots, args):
     with slots.hold() as slot:
         if args.baseline is None:
             for test in tests:
-                outcome, measured[test] = unchanged_run(slot, test, args)
+                outcome, measured[test], reference_cpu[test] = unchanged_run(slot, test, args)
                 if measured[test] is not None:
-                    print(f"{test}: {outcome} on the unchanged tree in {measured[test]:.0f} s", flush=True)
+                    print(f"{test}: {outcome} on the unchanged tree in {measured[test]:.0f} s, "
+                          f"{reference_cpu[test]:.0f} CPU s", flush=True)
                 if outcome != "passed":
                     failing.add(test)
                     print(f"{test}: fails without any mutant ({outcome}), so its rows are not run")
@@ -555,38 +578,33 @@ def run_job(rows, slots, args):
             outcome = await_baseline(test, args.baseline, args.baseline_wait)
             if outcome is None:
                 with slots.hold() as slot:
-                    outcome, _ = unchanged_run(slot, test, args)
+                    outcome, _, reference_cpu[test] = unchanged_run(slot, test, args)
             if outcome != "passed":
                 failing.add(test)
                 print(f"{test}: fails without any mutant ({outcome}), so its rows cannot be judged")
-    results.update({row["id"]: ("test fails", None, None, "") for row in rows if row["test"] in failing})
+    results.update({row["id"]: Result("test fails", cpu=results.get(row["id"], Result("")).cpu)
+                    for row in rows if row["test"] in failing})
     return results
 
 
 def prove(row, timeout, jobs):
-    """Run the row's eqy proof on the tree as it is. Returns the result, the line and the
-    seconds."""
+    """Run the row's eqy proof on the tree as it is."""
     text, number, where = mutate(row, ROOT / row["file"])
     if text is None:
-        return where, None, None, ""
-    start = time.monotonic()
+        return Result(where)
+    proof = ROOT / row["proof"]
+    if not proof.exists():
+        return Result("no proof", number)
     name = row["id"].lower()
     work = BUILD / "eqy" / name
     log = BUILD / "eqy" / f"{name}.log"
     log.parent.mkdir(parents=True, exist_ok=True)
-    command = ["eqy", "-f", "-j", str(jobs), "-d", str(work), f"{name}.eqy"]
-    with open(log, "w") as handle:
-        # eqy leaves its solvers running when it is killed alone, so its whole group goes
-        process = subprocess.Popen(command, cwd=EQY, stdout=handle, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return "undecided", number, time.monotonic() - start, ""
+    command = ["eqy", "-f", "-j", str(jobs), "-d", str(work), proof.name]
+    code, seconds, cpu = run_counted(command, proof.parent, None, log, lambda: timeout)
+    if code is None:
+        return Result("undecided", number, seconds, "", cpu)
     proved = code == 0 and "Successfully proved designs equivalent" in log.read_text(errors="replace")
-    return ("equivalent" if proved else "not proved"), number, time.monotonic() - start, ""
+    return Result("equivalent" if proved else "not proved", number, seconds, "", cpu)
 
 
 def apply(args):
@@ -601,19 +619,16 @@ def apply(args):
     return 0
 
 
+def accepted(row, outcome):
+    """A row passes when its test kills it, its proof holds, or it survives with a waiver."""
+    return outcome in PASSING or (outcome == "survived" and bool(row["waiver"].strip()))
+
+
 def run(args):
     rows = read_table()
     waived = [row for row in rows if row["waiver"].strip()]
     if len(waived) > MAX_WAIVED:
         sys.exit(f"mutants: {len(waived)} rows are waived, at most {MAX_WAIVED} may be")
-    if args.ci:
-        units = enabled_units()
-        if not units:
-            sys.exit("mutants: no unit is enabled in dv/mutants/enabled.txt")
-        missing = [unit for unit in units if not any(row["unit"] == unit for row in rows)]
-        if missing:
-            sys.exit(f"mutants: enabled units without rows: {' '.join(missing)}")
-        rows = [row for row in rows if row["unit"] in units]
     if args.unit:
         rows = [row for row in rows if row["unit"] == args.unit]
     if args.id:
@@ -621,13 +636,12 @@ def run(args):
     if not rows:
         sys.exit("mutants: no row to run")
 
-    # Rows with a proof are judged by it, and every other row by its test. CI leaves
-    # the waived rows out, because their result cannot change the outcome.
-    skipped = [row for row in rows if args.ci and row["waiver"].strip()]
-    proved = [row for row in rows if (EQY / f"{row['id'].lower()}.eqy").exists() and row not in skipped]
-    simulated = [row for row in rows if row not in proved and row not in skipped]
+    # A row that names a proof is judged by it, and every other row by its test
+    proved = [row for row in rows if row["proof"].strip()]
+    simulated = [row for row in rows if not row["proof"].strip()]
     slots = Slots(args.jobs)
     results = {}
+    reference_cpu = {}
     started = time.monotonic()
 
     # Once make test has ended, its cores take more copies
@@ -640,14 +654,15 @@ def run(args):
 
     def report(ident, result):
         results[ident] = result
-        outcome, _, seconds, reason = result
-        took = f" in {seconds:.0f} s" if seconds is not None else ""
-        print(f"{ident}: {outcome}{took}{f' ({reason})' if reason else ''}, "
-              f"{time.monotonic() - started:.0f} s after the start", flush=True)
+        took = f" in {result.seconds:.0f} s" if result.seconds is not None else ""
+        print(f"{ident}: {result.outcome}{took}{f' ({result.reason})' if result.reason else ''}, "
+              f"{result.cpu:.0f} CPU s, {time.monotonic() - started:.0f} s after the start", flush=True)
 
     with ThreadPoolExecutor(args.proofs) as pool, ThreadPoolExecutor(max(1, len(simulated))) as sims:
         proofs = {pool.submit(prove, row, args.proof_timeout, args.proof_jobs): row["id"] for row in proved}
-        for future in as_completed([sims.submit(run_job, job, slots, args) for job in jobs(simulated, args.baseline is not None)]):
+        running = [sims.submit(run_job, job, slots, args, reference_cpu)
+                   for job in jobs(simulated, args.baseline is not None)]
+        for future in as_completed(running):
             for ident, result in future.result().items():
                 report(ident, result)
         for future in as_completed(proofs):
@@ -655,44 +670,64 @@ def run(args):
 
     failures = 0
     counts = {}
-    print(f"{'id':6} {'unit':8} {'line':32} {'result':12} {'seconds':>7} test")
+    print(f"{'id':6} {'unit':8} {'line':32} {'result':12} {'seconds':>7} {'CPU s':>7} judged by")
     for row in rows:
-        result, number, seconds, _ = results.get(row["id"], ("not run", None, None, "") if row in skipped
-                                                 else ("test fails", None, None, ""))
-        waived_row = bool(row["waiver"].strip())
-        counts[result] = counts.get(result, 0) + 1
-        if result not in PASSING and not waived_row:
+        result = results.get(row["id"], Result("test fails"))
+        counts[result.outcome] = counts.get(result.outcome, 0) + 1
+        if not accepted(row, result.outcome):
             failures += 1
-        where = f"{row['file'].split('/')[-1]}:{number or row['line']}"
-        if number and str(number) != row["line"]:
+        where = f"{row['file'].split('/')[-1]}:{result.line or row['line']}"
+        if result.line and str(result.line) != row["line"]:
             where += f" (was {row['line']})"
-        judge_by = f"formal/eqy/{row['id'].lower()}.eqy" if row in proved else row["test"]
-        note = f" (waived: {row['waiver'].strip()})" if waived_row else ""
-        took = f"{seconds:.0f}" if seconds is not None else "-"
-        print(f"{row['id']:6} {row['unit']:8} {where:32} {result:12} {took:>7} {judge_by}{note}")
-        if args.record and row not in skipped:
-            row["status"] = result
-            if number:
-                row["line"] = str(number)
+        judge_by = row["proof"].strip() or row["test"]
+        note = f" (waived: {row['waiver'].strip()})" if row["waiver"].strip() else ""
+        took = f"{result.seconds:.0f}" if result.seconds is not None else "-"
+        print(f"{row['id']:6} {row['unit']:8} {where:32} {result.outcome:12} {took:>7} {result.cpu:>7.0f} "
+              f"{judge_by}{note}")
+
+    # The old text must be found, or the row must leave the table by hand
+    for row in rows:
+        if results.get(row["id"], Result("")).outcome in ("gone", "ambiguous"):
+            print(f"mutants: ERROR {row['id']}: the old text of {row['file']} near line {row['line']} is "
+                  f"{results[row['id']].outcome}: {row['old']}", file=sys.stderr)
+
+    # Under --ci the committed table must hold the outcome of this run
+    if args.ci:
+        for row in rows:
+            outcome = results.get(row["id"], Result("test fails")).outcome
+            if row["status"] != outcome:
+                failures += 1
+                print(f"mutants: {row['id']} is '{row['status']}' in the table and '{outcome}' in this run")
+
     if args.record:
+        for row in rows:
+            result = results.get(row["id"], Result("test fails"))
+            row["status"] = result.outcome
+            if result.line:
+                row["line"] = str(result.line)
         recorded = {row["id"]: row for row in rows}
         write_table([recorded.get(row["id"], row) for row in read_table()])
+
     summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
-    print(f"mutants: {summary} of {len(rows)} run, {failures} neither killed, proved nor waived")
+    row_cpu = sum(result.cpu for result in results.values())
+    print(f"mutants: {summary} of {len(rows)} run, {failures} failing")
+    print(f"mutants: {row_cpu:.0f} CPU s in the rows ({sum(results[row['id']].cpu for row in proved if row['id'] in results):.0f} "
+          f"in proofs), {sum(reference_cpu.values()):.0f} CPU s in the unchanged runs, "
+          f"{time.monotonic() - started:.0f} s in all")
     return 1 if failures else 0
 
 
-def jobs(rows, split):
+def jobs(rows, split_long):
     """Rows in jobs, the longest first. The rows of one test file share a job, so that the
-    test runs once on the unchanged tree for all of them. With split, when make test gives
-    that run, a row whose test runs for LONG seconds or more gets a job of its own instead,
-    so that such rows run at once."""
+    test runs once on the unchanged tree for all of them. With split_long, when make test
+    gives that run, a row whose test runs for LONG seconds or more gets a job of its own
+    instead, so that such rows run at once."""
     groups = {}
     for row in rows:
         groups.setdefault(row["test"].split("::")[0], []).append(row)
     split = []
     for group in groups.values():
-        if split and max(expected_seconds(row["test"]) for row in group) >= LONG:
+        if split_long and max(expected_seconds(row["test"]) for row in group) >= LONG:
             split += [[row] for row in group]
         else:
             split.append(group)
@@ -709,7 +744,8 @@ def main():
     run_parser = commands.add_parser("run", help="apply each row to a copy and run its test or proof")
     run_parser.add_argument("--unit")
     run_parser.add_argument("--id", nargs="+", help="only these rows")
-    run_parser.add_argument("--ci", action="store_true", help="only units listed in enabled.txt")
+    run_parser.add_argument("--ci", action="store_true",
+                            help="also fail on a row whose outcome differs from its status in the table")
     run_parser.add_argument("--jobs", type=int, default=max(1, min(4, (os.cpu_count() or 2) // 2)),
                             help="copies simulated at once")
     run_parser.add_argument("--jobs-after", type=int, default=0,
