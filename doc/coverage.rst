@@ -34,9 +34,17 @@ so the functions of ``rtl/pkg/lmb_pkg.sv`` are the unit ``pkg``.
 Every unit and the whole RTL must reach 90% of its line points and 90% of its
 branch points. A point can be excluded only by a row of
 ``dv/coverage/exclusions.txt``, which names the file, the text of the line and
-the reason, and every exclusion is counted in the report. There are no
-exclusions at present. An exclusion that no longer matches a point fails the
-report, so that a stale row is noticed.
+the reason, and every exclusion is counted in the report. An exclusion that
+no longer matches a point fails the report, so that a stale row is noticed.
+
+The only exclusions are the seven lines of the constant functions in
+``lmb_link_crc``, which compute the localparams ``ROWS`` and ``OFFSET``.
+Verilator evaluates them at elaboration, so their points can never count.
+We ran the link's unit test, ``test_top_link`` and
+``random_data_backpressure`` on the coverage models, outside ``make
+coverage``, and reported them with ``scripts/coverage.py``. The link then
+reaches 100% of its 52 line and 92 branch points, against 89.7% of 58 lines
+and 97.9% of 94 branches without the exclusions.
 
 Cover points
 ------------

@@ -131,7 +131,8 @@ or its watchdog. Seeds are fixed in ``dv/tests/cases/seeds.txt``.
    * - ``test_data::random_data_backpressure``
      - As above with three response credits released slowly, 40% SerDes
        backpressure, gaps on ``rx_valid_i`` and a slower timing set that the
-       device model checks.
+       device model checks. The host model counts the response flits that
+       use the last credit it granted, and the test fails if there are none.
      -
    * - ``test_top_link::link_errors``
      - Random traffic with bit errors and lost flits in both directions.
@@ -253,7 +254,7 @@ Cover points
    * - Nak, timer replay, duplicate flit
      - ``link_errors``, ``replayed_flit``
    * - Response credits exhausted
-     - ``random_data_backpressure``
+     - ``random_data_backpressure``, ``test_link`` (``test_credit_exhaustion``)
    * - Every error status (2, 3, 4) and the fault path
      - ``count_and_length``, ``unframeable``, ``delta_modes``
    * - Dropped ID

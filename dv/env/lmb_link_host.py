@@ -248,7 +248,8 @@ class LinkEndpoint:
         self.problems = []
         self.stats = {"crc_errors": 0, "duplicates": 0, "ahead": 0, "naks_sent": 0,
                       "naks_received": 0, "replays": 0, "timer_replays": 0, "class_flits": 0,
-                      "replayed_flits": 0, "bring_ups": 0, "inits_seen_up": 0}
+                      "replayed_flits": 0, "bring_ups": 0, "inits_seen_up": 0,
+                      "credits_exhausted": 0}
         self.sent_per_kind = {kind: 0 for kind in self.send_kinds}
         self.now = 0
         self.state = DOWN
@@ -338,6 +339,8 @@ class LinkEndpoint:
             self.accepted_new[kind] += 1
             if kind in self.granted and self.accepted_new[kind] > self.granted[kind]:
                 self.problems.append(f"{self.name}: kind {kind} flit {seq} sent without a credit")
+            elif kind in self.granted and self.accepted_new[kind] == self.granted[kind]:
+                self.stats["credits_exhausted"] += 1
             low, high = self.release_delay
             self.releases.append((self.now + self.rng.randint(low, high), kind))
             for packet in self.parsers[kind].feed(flit[4:60], header["head_offset"]):

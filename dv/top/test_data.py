@@ -19,6 +19,7 @@ async def integrity(dut, settings, count, **traffic):
     tb.log.info("sent %d requests, %d responses, %d dropped", sent, tb.host.responses, len(tb.host.model.dropped))
     tb.finish()
     assert tb.host.responses == sent, f"{tb.host.responses} responses to {sent} requests"
+    return tb
 
 
 @cocotb.test()
@@ -31,7 +32,12 @@ async def random_data_backpressure(dut):
     settings = Settings(response_credits=3, response_release=(0, 40), tx_backpressure=0.4,
                         rx_ready_gap=0.2, timing=dict(__import__("lmb_tb").TIMING_SLOW),
                         cl=40, cwl=38)
-    await integrity(dut, settings, 250)
+    tb = await integrity(dut, settings, 250)
+
+    # Response credits used up
+    exhausted = tb.host.link.stats["credits_exhausted"]
+    tb.log.info("response credits used up %d times", exhausted)
+    assert exhausted > 0, "the response credits were never used up"
 
 
 @pytest.mark.parametrize("seed", seeds("random_data"))

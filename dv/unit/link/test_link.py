@@ -348,6 +348,8 @@ async def test_credit_exhaustion(dut):
     env.queue_responses(40)
     await env.run(600)
     assert len(host.responses) == 3, f"{len(host.responses)} responses with 3 credits"
+    assert env.rsp_current is not None and int(dut.rsp_ready_o.value) == 0, \
+        "no response waits for a credit"
     assert host.credits(KIND_READ) == 0 and host.credits(KIND_WRITE) == 0
     assert len(host.sent[KIND_READ]) == 64 and len(host.sent[KIND_WRITE]) == 64
     assert env.evt["seq_error"] == 0
