@@ -307,7 +307,8 @@ sent. Every test stops with a failure when its cycle limit is reached. Seeds are
      - Held acknowledges, timer replays, duplicates at the host
    * - ``test_credit_exhaustion``
      - Three response credits and a stalled decoder, exactly 64 flits per
-       class, then recovery
+       class, a response held with ``rsp_ready_o`` low once the credits are
+       used, then recovery
    * - ``test_duplicates``
      - Host replays 50 accepted flits, ``dup_drop``, no double delivery
    * - ``test_reset_mid_traffic``
@@ -322,3 +323,9 @@ sent. Every test stops with a failure when its cycle limit is reached. Seeds are
    * - ``test_model_block_reset_in_sync``
      - Block restarts while the host synchronizes, bring-up after
        ``mem_ready_i``, exact delivery and no error events
+
+The unit test reaches every line and branch point of the link except the
+constant functions of ``lmb_link_crc``, which run only at elaboration and are
+excluded in the coverage report (Coverage, What is measured). It is also the evidence,
+with ``random_data_backpressure``, for the test plan's cover point of
+exhausted response credits.
