@@ -326,6 +326,6 @@ sent. Every test stops with a failure when its cycle limit is reached. Seeds are
 
 The unit test reaches every line and branch point of the link except the
 constant functions of ``lmb_link_crc``, which run only at elaboration and are
-excluded in the coverage report (Coverage, What is measured). It is also the evidence,
-with ``random_data_backpressure``, for the test plan's cover point of
-exhausted response credits.
+excluded in the coverage report (Coverage, What is measured). It is also the
+evidence, with ``random_data_backpressure``, for the test plan's cover point
+of exhausted response credits.
