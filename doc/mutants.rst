@@ -1,86 +1,122 @@
 Planted faults
 ==============
 
-The rows of ``dv/mutants/mutants.csv`` are deliberate test bugs. Each is a
-one-line change to the RTL that is applied to a copy of the repository and
-run against the test named in its row. No row is ever a switch or a parameter
-of the product, and the shipped RTL never carries one. A fault counts as
-caught (killed) only when that test fails. A build error or a wall-clock
-time-out is not a catch, while the testbench's own cycle watchdog is.
+The planted faults are deliberate test bugs. Each row of
+``dv/mutants/mutants.csv`` is a one-line change to the RTL that we plant in a
+copy of the repository, to show that a test catches it. The shipped RTL never
+carries one, and no row is a switch or a parameter of the product.
 
-A fault that makes the design hang or crawl must therefore be ended by the
-test, never by the clock on the wall. Every unit testbench has a watchdog or
-a check of its own, and on top of that every cocotb test of a unit has a
-bound in simulated time (``dv/common/lmb_budget.py``), about three times the
-length of its longest case. A run that reaches the bound fails with
-``SimTimeoutError`` like any other failed check, on a fast machine and on a
-slow one alike. The tool's wall-clock limit is ten times the test's own run
-time on the unchanged tree, and at least ten minutes, so that it is only a
-backstop and never decides a row.
+A row gives the file and line, the old and the new text, the test that must
+catch the fault, and for a fault that cannot be seen the eqy proof of that
+instead. Its status column holds the result of the last run, and its waiver
+column the reason a survivor may stay. The build and check flow document
+(Mutants) describes the columns and the options of ``scripts/mutants.py``.
+
+Judging a row
+-------------
+
+A row is killed only when its own test fails on the faulty copy. The test
+can fail through a check of the testbench, an assertion of the RTL, the
+testbench's cycle watchdog, or the bound in simulated time that every unit
+test has (``dv/common/lmb_budget.py``, about three times its longest case).
+A build error or a wall-clock time-out is never a kill. The wall-clock limit
+is ten times the test's run time on the unchanged tree, and at least ten
+minutes, so it is only a backstop and never decides a row on a slow machine.
+
+A row whose test passes has survived. It then gets a new or stronger test,
+or an eqy proof that the fault cannot be seen at the ports, and the test or
+proof goes into the row. At most two rows may be waived, each with its reason
+in the table. Every other outcome fails the run.
+
+Drawing
+-------
 
 The thirty lines were drawn once with ``shuf`` from a fixed seed by
 ``scripts/mutants.py draw``, spread over the units in proportion to their
 size, about half of them in control logic, and each fault was picked from the
 tool's fixed list of operators. The table was committed before any run. A row
 leaves the table only if it does not build or its line is gone, and later
-draws only add rows. Every unit is listed in ``dv/mutants/enabled.txt``, so
-``make mutants-ci`` runs all rows but the two waived ones.
+draws only add rows.
+
+Five rows have left so far, because the RTL was rewritten under them. M019
+and M020 went when the refresh unit moved its per sub-channel logic into
+``lmb_refresh_sc.sv`` and the write stage was rewritten, and M031 and M032
+were drawn in their place. M031 went when the rank logic of
+``lmb_refresh_rank.sv`` was rewritten (M033 drawn), M032 when the write stage
+was re-timed (M034 drawn), and M014 when the scheduler's second stage was
+split (M035 drawn). The old text of M032 (``after_valid_q <= 1'b0;``) is still
+in the file as the reset value of that register, but that is a different
+fault, so the row was not moved there.
 
 Moved lines
 -----------
 
-The RTL keeps changing after a draw, so the recorded line number is only where
-the search starts. The tool takes the recorded line if it still holds the old
-text (spaces aside). Otherwise it looks outward, one line above and below at a
-time, up to 200 lines, and takes the nearest line with the old text. Past
-that it takes the old text only where it occurs once in the whole file (M030
-moved from line 161 to line 377 of ``lmb_cfg_seq.sv`` when the sequencer
-grew). Two equally near lines, or several lines far away, make the row
-ambiguous, and no line makes it gone. Both are reported as results that fail
-the run, and neither row is ever skipped.
-``--record`` writes the line that was used back into the table, so that the
-next run finds the row in place. For example, M015 was drawn on line 107 of
-``lmb_sched_pkg.sv``, where ``open_next = 1'b0;`` now sits on line 108 and
-again on line 98, and the nearer one is taken.
+The RTL keeps changing after a draw, so the recorded line number is only
+where the search starts. The tool takes the recorded line if it still holds
+the old text (spaces aside). Otherwise it looks outward, one line above and
+below at a time, up to 200 lines, and takes the nearest line with the old
+text. Past that it takes the old text only where it occurs once in the whole
+file. Two equally near lines, or several lines far away, make the row
+ambiguous, and no line makes it gone. Both fail the run with an error line
+that names the row and its text, and the row must then leave the table by
+hand. ``--record`` writes the line that was used back into the table.
+
+For example, M017 moved from line 220 to line 329 of ``lmb_timing_rank.sv``
+when the rank tracker grew. M015 was drawn on line 107 of
+``lmb_sched_pkg.sv``, and ``open_next = 1'b0;`` now stands on lines 98 and
+110, so the nearer one is taken, which is the precharge branch that was
+drawn.
 
 Equivalent faults
 -----------------
 
 Some faults change a value that nothing can observe, such as the reset value
 of a register that is always written before it is read. We prove these with
-eqy instead of waiving them. Each proof is a file ``formal/eqy/<row>.eqy``
-that compares the unit as committed (gold) with a copy that carries the fault
-of the row (gate), written by ``scripts/mutants.py apply``, which refuses a
-row whose old text it cannot find. A row with a proof file is judged by the
-proof alone: ``equivalent`` when eqy proves the designs equal, and a failure
-when it does not or runs past its limit (30 minutes).
+eqy. Each proof is a file under ``formal/eqy`` that compares the unit as it
+is (gold) with a copy that carries the fault of the row (gate), written by
+``scripts/mutants.py apply``, which refuses a row whose old text it cannot
+find. A row that names a proof is judged by it alone: ``equivalent`` when eqy
+proves the designs equal, and a failure when it does not or runs past its
+limit (30 minutes).
 
-A small harness around the unit holds its reset in the first cycle, which puts
-both designs in their reset state. Where a port carries a payload with a
-valid, the harness compares the payload only while the valid is high, because
-the receiver ignores it otherwise. Note that a passing proof says nothing
-about the assertions, which are left out with ``SYNTHESIS``.
+A small harness around the unit holds its reset in the first cycle, which
+puts both designs in their reset state. Where a port carries a payload with a
+valid, the harness compares the payload only while the valid is high,
+because the receiver ignores it otherwise. Note that a passing proof says
+nothing about the assertions, which are left out with ``SYNTHESIS``.
+
+The proofs of M010, M012 and M013 hide every internal name, so that only the
+ports are matched, and give the whole miter to ABC (signal correspondence,
+then PDR). Registers without a reset start at any value, independently in
+the two designs. To check that harness we ran the same flow on an observable
+fault (``pred_valid_q`` cleared at allocation), and it failed on ``ready_o``
+in the fourth cycle.
 
 The proofs of M021 and M024 match every net by name except the register with
-the fault and the few nets that follow from it, and collect each net into one
-partition (``group * \1``). Every partition is then proved with ABC's PDR.
-Registers without a reset start at zero in both designs. This is no loss,
-because a matched register has the same next-state logic in both designs, so
-two equal start values stay equal whatever they are, and the register with the
-fault has a reset, which the harness applies first. The M024 harness puts the
-valid and the flit in one port, so that one partition holds both registers and
-PDR can see that the flit is loaded whenever the valid rises.
+the fault and the nets that follow from it, and collect each net into one
+partition (``group * \1``), each proved with ABC's PDR. Registers without a
+reset start at zero in both designs. This is no loss, because a matched
+register has the same next-state logic in both designs, so two equal start
+values stay equal whatever they are, and the register with the fault has a
+reset, which the harness applies first. The M024 harness puts the valid and
+the flit in one port, so that one partition holds both registers and PDR can
+see that the flit is loaded whenever the valid rises.
 
-The older proofs of M010, M012 and M013 hide every internal name instead, so
-that only the ports are matched, and give the whole miter to ABC (signal
-correspondence, then PDR). Registers without a reset start at any value,
-independently in the two designs. To check that harness we ran the same flow
-on an observable fault (``pred_valid_q`` cleared at allocation), and it failed
-on ``ready_o`` in the fourth cycle.
+A matched net is a free input of every partition that reads it, so an
+unmatched register must take along every matched net that gates it, or PDR
+finds a false difference. In M021 the orders ``fwd_q`` feed the forward
+output FIFO, whose write enable is a matched net, so the whole FIFO
+(``u_fwd_out``) and the bank check ``g_bank_check``, which only an assertion
+reads, are left unmatched as well. The proof of M021 tries SAT induction to
+depth 2 on every partition first, which settles the wide registers that only
+match themselves faster than PDR, and hands the rest to PDR. That SAT run
+starts the registers of the gate at any value, so it can prove too little
+but never too much. To check the M021 harness we ran it on the observable
+fault of M034 (``fill_valid_q`` set at reset), and it failed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 30 32 30
+   :widths: 8 30 40 22
 
    * - Row
      - Fault
@@ -102,9 +138,9 @@ on ``ready_o`` in the fourth cycle.
      - ``m013.eqy``
    * - M021
      - Reset value of the forward orders ``fwd_q`` in ``lmb_wdata``
-     - Read only through grants of a valid order and through
-       ``fwd_done_o.slot`` while its valid is low, and written on every push
-       and pop
+     - Read only through grants of a valid order, through the forward FIFO
+       while nothing is pushed and through ``fwd_done_o.slot`` while its
+       valid is low, and written on every push
      - ``m021.eqy``
    * - M024
      - Reset value of ``rsp_flit_o`` in ``lmb_rdret_packer``
@@ -114,45 +150,40 @@ on ``ready_o`` in the fourth cycle.
 
 To rerun a proof, for example that of M024, from the repository root::
 
-   scripts/mutants.py run --id M024
+   python3 scripts/mutants.py run --id M024
 
 Waived faults
 -------------
 
-Two rows are waived, the most the statement of work allows, each with its
-reason in the waiver column. M009 sets the reset value of the entries of free
-slots in ``lmb_queues_wrq``. Every reader of an entry, in the queue and in the
-scheduler, masks it with the entry's valid bit, and a push writes the whole
-entry. Its proof with the hidden-name harness did not finish in 40 minutes.
-M021 sets the reset value of the forward orders ``fwd_q`` in ``lmb_wdata``.
-They are read only through grants of a valid order, and a push writes the
-whole order. Its proof on the rewritten write buffer is not equivalent in the
-partitions of a net that only an assertion reads, and that counterexample has
-not been examined yet, so the waiver rests on the reading of the RTL alone.
-CI does not run a waived row, and ``make mutants`` does.
+One row is waived, with its reason in the waiver column. It runs in every
+run and must come out as survived, so a waiver can never hide a build error
+or a time-out.
+
+M009 sets the reset value of the entries of free slots in
+``lmb_queues_wrq``. The queue hands every entry to the scheduler, which masks
+each one with its valid bit, and a push writes the whole entry, so the fault
+can be seen only across both units. A proof with the hidden-name harness did
+not finish in 40 minutes.
 
 Running
 -------
 
-``make mutants`` runs every row, and ``make mutants-ci`` every row of the
-enabled units except the waived ones. Both run ``MUTANT_JOBS`` copies at once
-(three on eight cores) beside the proofs, and ``make mutants-ci`` runs
-``MUTANT_JOBS_AFTER`` (four on eight cores) once the ``make test`` beside it
-has ended. The copies are made in fixed folders under ``build/mutants``, and
-the rows of one test file share a folder, except that under ``make
-mutants-ci`` a row whose test runs for five minutes or more gets a folder of
-its own. The rows with the longest
-tests start first. Each row prints its result and run time when it ends, and
-the table at the end repeats them. The test
-must pass on the unchanged tree, in that folder or, under ``make ci``, in the
-``make test`` beside it. A test that fails there cannot judge a mutant, so its
-rows fail as ``test fails``. Every test of the table is a unit test, so a
-row builds only its unit's testbench and never the lmb_top model. Verilator
-gets paths relative to the build folder, so ccache gives a copy the objects of
-the unchanged build, and under ``make ci`` the copies build only once the
-build pass of ``make test`` has ended. A
+``make mutants`` runs every row, and ``make mutants-ci`` runs every row too
+and also fails when a result differs from the status column, so the
+committed table always holds the outcome of the last run and no row can stay
+``drawn``. Both run ``MUTANT_JOBS`` copies at once (three on eight cores)
+beside the proofs, and ``make mutants-ci`` takes the result of each test on
+the unchanged tree from the ``make test`` beside it, and runs
+``MUTANT_JOBS_AFTER`` copies (four on eight cores) once that has ended. A
 mutant run stops the cocotb regression at its first failing test
-(``COCOTB_MAX_FAILURES=1``).
+(``COCOTB_MAX_FAILURES=1``), so a killed row ends within seconds and most of
+its cost is the build of its model, which ccache shortens.
+
+Each row prints the CPU seconds of its lint, model build and test run, or of
+its proof, and the run ends with their sum. A row names a single test case
+where its test function has many, so that a survivor never runs a long
+regression. The scheduler rows name one case of
+``test_sched_model_timing`` each for that reason.
 
 After a merge, the whole table is run again and the results and moved lines
 written back with::
@@ -162,128 +193,211 @@ written back with::
 Results
 -------
 
-The table below gives the last result of each row that we ran on its own or
-in a full ``.ci/run`` on eight cores. The machine was shared with other builds
-at a load of about 50, so every wall-clock figure is several times what an
-idle machine takes, and the three older proofs ran into their 30-minute limit.
+All thirty rows ran on the RTL of this version, with two copies simulated at
+once and up to three proofs beside them, on an eight-core machine shared with
+other builds at a load of about 30. Every row has the result its status
+column records: 24 killed, five proved equivalent and one waived survivor.
+The CPU seconds are those of the lint, the model build and the test run of
+the row, or of its proof. The test of every killed row failed within ten
+seconds, and the proofs took 350 to 845 seconds of wall time.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 10 30 52
+   :widths: 7 8 40 11 7 27
 
    * - Row
      - Unit
-     - Run
+     - Test or proof
      - Result
-   * - M008
-     - queues
-     - ``scripts/mutants.py run --id M008``
-     - killed by ``test_nominal_clocks`` 32 ns into the case, after a run of
-       2 s: the second read to arrive is not the second read sent. Before the
-       test checked each item on arrival, the lost reads left it waiting for
-       its 200,000-cycle watchdog, and the row ran past the 900-second limit
-       of the last CI run.
-   * - M014, M015
-     - sched
-     - ``scripts/mutants.py run --id M014 M015``
-     - both killed after a run of 4 s by the queues' assertion
-       ``a_bank_state_tracks``. The unchanged ``test_sched_model_timing``
-       took 541 s and 639 s in the same run, and each faulty copy was built
-       in about 50 s from the cache. This was before the scheduler's second
-       stage was split, which removed the line of M014 (see below).
-   * - M025, M034
-     - rdret, wdata
-     - ``scripts/mutants.py run --id M034 M025``
-     - both killed, by ``test_rdret`` (M025, now line 59 of
-       ``lmb_rdret_reasm.sv``) and ``test_wdata`` (M034)
-   * - M026, M027
-     - phyif
-     - ``scripts/mutants.py run --id M026 M027`` with a ``--baseline``
-       folder that already held the outcome
-     - killed after runs of 2 s and 3 s, by the testbench's check of the
-       initialization commands and by a check that flags two ranks selected
-       at once
+     - CPU s
+     - Ended by
+   * - M001
+     - link
+     - ``link/test_link.py::test_link``
+     - killed
+     - 16
+     - testbench check, no INIT while down
+   * - M002
+     - link
+     - ``link/test_link.py::test_link``
+     - killed
+     - 17
+     - simulated-time bound
+   * - M003
+     - link
+     - ``link/test_link.py::test_link``
+     - killed
+     - 14
+     - testbench check, 700 flits dropped as duplicates
+   * - M004
+     - pktdec
+     - ``pktdec/test_pktdec.py::test_pktdec``
+     - killed
+     - 7
+     - RTL assertion ``a_consume_avail``
+   * - M005
+     - pktdec
+     - ``pktdec/test_pktdec.py::test_pktdec``
+     - killed
+     - 9
+     - cycle watchdog, write flit not taken for 5,000 cycles
    * - M006
      - pktdec
-     - ``scripts/mutants.py run --id M006 M007``
-     - killed by ``test_pktdec_link_drop``: the padding of a started write
-       cut by a link drop is no longer zero
+     - ``pktdec/test_pktdec.py::test_pktdec_link_drop``
+     - killed
+     - 8
+     - testbench check, padding of a cut write not zero
    * - M007
      - pktdec
-     - ``scripts/mutants.py run --id M006 M007``
-     - killed by ``test_pktdec_link_drop``: after a drop inside the dropped
-       data of a write, the write decoder stalls and the testbench's
-       watchdog reports a write flit not taken for 5,000 cycles
-   * - M024
-     - rdret
-     - ``eqy -j 3`` with the settings of ``m024.eqy``
-     - equivalent, 102 partitions, 7 minutes
-   * - M024
-     - rdret
-     - ``.ci/run``, ``m024.eqy``
-     - equivalent, 102 partitions
-   * - M021
-     - wdata
-     - ``eqy -j 3`` with the settings of ``m021.eqy``
-     - the first version left ``u_fwd_out.in_data_i`` matched, and its
-       partition failed, because the data offered to the forward FIFO follows
-       ``fwd_q`` while nothing is pushed. That net is now unmatched too.
-   * - M021
-     - wdata
-     - ``.ci/run``, ``m021.eqy``
-     - not proved: on the rewritten write buffer the partitions of
-       ``g_bank_check[b].users``, a net that only the assertion
-       ``a_bank_one_user`` reads, are not equivalent. We have not yet looked
-       at the counterexample.
-   * - M010, M012, M013
+     - ``pktdec/test_pktdec.py::test_pktdec_link_drop``
+     - killed
+     - 9
+     - cycle watchdog, write flit not taken for 5,000 cycles
+   * - M008
+     - queues
+     - ``queues/test_queues.py::test_queues``
+     - killed
+     - 29
+     - testbench check, wrong read data
+   * - M009
+     - queues
+     - ``queues/test_queues.py::test_queues``
+     - survived
+     - 215
+     - test passed (waived)
+   * - M010
      - admit
-     - ``.ci/run``
-     - undecided, each stopped at the 30-minute limit
-   * - M019, M020
-     - refresh, wdata
-     - none
-     - the lines left their files (the refresh unit moved its per sub-channel
-       logic into ``lmb_refresh_sc.sv``, and the write stage was rewritten), so
-       both rows left the table, and M031 and M032 were drawn in their place
-       with seeds 31 and 32
-
-   * - M016, M017
+     - ``m010.eqy``
+     - equivalent
+     - 400
+     - proof
+   * - M011
+     - admit
+     - ``admit/test_admit.py::test_admit``
+     - killed
+     - 12
+     - RTL assertion ``a_slot_cand_free``
+   * - M012
+     - admit
+     - ``m012.eqy``
+     - equivalent
+     - 437
+     - proof
+   * - M013
+     - admit
+     - ``m013.eqy``
+     - equivalent
+     - 547
+     - proof
+   * - M015
+     - sched
+     - ``sched/test_sched.py::test_sched_model_timing[test_random_mix_closed]``
+     - killed
+     - 26
+     - RTL assertion ``a_bank_state_tracks`` of the queues
+   * - M016
      - timing
-     - ``scripts/mutants.py run --id M016 M017 M018``
-     - killed by ``test_timing``. M016 fails at the first cycle (``ok.act[0]:
-       RTL 0, model 1``).
+     - ``timing/test_timing.py::test_timing``
+     - killed
+     - 86
+     - testbench check, ACT permission against the model
+   * - M017
+     - timing
+     - ``timing/test_timing.py::test_timing``
+     - killed
+     - 83
+     - testbench check, ACT permission against the model
    * - M018
      - timing
-     - ``scripts/mutants.py run --id M016 M017 M018``
-     - killed by ``test_timing_column_pair``: with the fault no column command
-       counts as one, so ``IssueSameCycle`` never fires and the test's
-       expected failure does not come
+     - ``timing/test_timing.py::test_timing_column_pair``
+     - killed
+     - 82
+     - testbench check, ``IssueSameCycle`` never raised
+   * - M021
+     - wdata
+     - ``m021.eqy``
+     - equivalent
+     - 514
+     - proof
+   * - M022
+     - rdret
+     - ``rdret/test_rdret.py::test_rdret``
+     - killed
+     - 12
+     - testbench check, wrong packet type
+   * - M023
+     - rdret
+     - ``rdret/test_rdret.py::test_rdret``
+     - killed
+     - 12
+     - testbench check, wrong read status
+   * - M024
+     - rdret
+     - ``m024.eqy``
+     - equivalent
+     - 211
+     - proof
+   * - M025
+     - rdret
+     - ``rdret/test_rdret.py::test_rdret``
+     - killed
+     - 12
+     - testbench check, response against the model
+   * - M026
+     - phyif
+     - ``phyif/test_phyif.py::test_phyif``
+     - killed
+     - 7
+     - testbench check, initialization commands
+   * - M027
+     - phyif
+     - ``phyif/test_phyif.py::test_phyif``
+     - killed
+     - 6
+     - testbench check, two ranks selected at once
+   * - M028
+     - cfg
+     - ``cfg/test_cfg.py::test_cfg``
+     - killed
+     - 10
+     - testbench check, register value
+   * - M029
+     - cfg
+     - ``cfg/test_cfg.py::test_cfg``
+     - killed
+     - 11
+     - testbench check, uncommitted retirement applied
+   * - M030
+     - cfg
+     - ``cfg/test_cfg.py::test_cfg``
+     - killed
+     - 10
+     - testbench check, initialization table started twice
+   * - M033
+     - refresh
+     - ``refresh/test_refresh.py::test_refresh[modes]``
+     - killed
+     - 8
+     - device model, MRW to MR0
+   * - M034
+     - wdata
+     - ``wdata/test_wdata.py::test_wdata``
+     - killed
+     - 11
+     - cycle watchdog, buffer did not drain
+   * - M035
+     - sched
+     - ``sched/test_sched.py::test_sched_model_timing[test_random_mix_idle]``
+     - killed
+     - 25
+     - RTL assertion ``a_idle_bank_open``
 
-M016 and M017 read ``test fails`` in earlier runs. The tool was right there,
-because ``test_timing`` itself failed on the unchanged tree (the unit's
-``IssueSlot0Permitted`` assertion refused a command of
-``reset_limits_random`` that the testbench's model permits), and a test that
-fails without the fault cannot judge one. The timing unit now tracks PREsb,
-MRW and MPC, which that random stream issues, and the test passes on the
-unchanged tree, so the timing unit is back in ``dv/mutants/enabled.txt`` and
-its three rows run in ``make mutants-ci``. The run above took 964 seconds at
-a load average of 25 to 30, most of it the two runs of the unchanged tests.
-
-M031 left the table when the rank logic of ``lmb_refresh_rank.sv`` was
-rewritten and its line (``if (active_i) begin``) went, and M033 was drawn in
-its place with seed 33. Its test is ``test_refresh[modes]``, which holds the
-ZQ calibration case, because the fault turns the MPC check of the rank's
-offer around. ``scripts/mutants.py run --id M033`` killed it in the first
-case of that group, where the testbench's device model flags an MRW to MR0.
-
-M032 left the table when the write stage was re-timed and its line (the
-``after_valid_q <= 1'b0;`` of the send branch) went. The same text is still
-in the file as the reset value of that register, which is a different fault,
-so the row was not moved there. M034 was drawn in its place with seed 34, on
-the reset value of ``fill_valid_q`` in ``lmb_wdata.sv``. M014 left the table
-when the scheduler's second stage was split into a candidate stage and a pick
-stage and its line (``s2q_o.row_valid = other_ok;``) went, and M035 was drawn
-in its place with seed 35, on the idle-candidate test of ``lmb_sched_bank.sv``.
-
-The rows not named in the table above have not been judged on the RTL as it
-is now outside a full ``.ci/run``.
+In all the rows took 2,846 CPU seconds, 737 of them in the 25 simulated rows
+and 2,109 in the five proofs. That is about six minutes of an eight-core
+machine and 24 minutes of a two-core one. The runs of the named tests on the
+unchanged tree, which ``make mutants-ci`` takes from the ``make test`` beside
+it, took 911 CPU seconds more on their own. Most of the cost of a killed row
+is the build of its model, so the rows of the timing unit, whose model is the
+largest, cost 80 to 90 CPU seconds each and most others 6 to 30. The
+proofs of M010, M012 and M013 are one ABC process each (400 to 550 CPU
+seconds), so on a loaded machine they set the wall time of the whole run.

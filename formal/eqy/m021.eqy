@@ -11,11 +11,16 @@ setundef -zero -init
 
 [match *]
 gold-nomatch u_dut.fwd_*
-gold-nomatch u_dut.u_fwd_out.in_data_i
+gold-nomatch u_dut.u_fwd_out.*
 gold-nomatch fwd_done
+gold-nomatch u_dut.g_bank_check*
 
 [collect *]
 group * \1
+
+[strategy sat]
+use sat
+depth 2
 
 [strategy pdr]
 use sby
