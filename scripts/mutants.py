@@ -710,9 +710,10 @@ def run(args):
 
     summary = ", ".join(f"{count} {name}" for name, count in sorted(counts.items()))
     row_cpu = sum(result.cpu for result in results.values())
+    proof_cpu = sum(results[row["id"]].cpu for row in proved if row["id"] in results)
     print(f"mutants: {summary} of {len(rows)} run, {failures} failing")
-    print(f"mutants: {row_cpu:.0f} CPU s in the rows ({sum(results[row['id']].cpu for row in proved if row['id'] in results):.0f} "
-          f"in proofs), {sum(reference_cpu.values()):.0f} CPU s in the unchanged runs, "
+    print(f"mutants: {row_cpu:.0f} CPU s in the rows ({proof_cpu:.0f} in proofs), "
+          f"{sum(reference_cpu.values()):.0f} CPU s in the unchanged runs, "
           f"{time.monotonic() - started:.0f} s in all")
     return 1 if failures else 0
 
