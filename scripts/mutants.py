@@ -354,7 +354,12 @@ def build_model(tree, test):
     code, _, cpu = run_pytest(tree, test, lambda: BUILD_TIMEOUT, "model.log", build_only=True)
     if code is None:
         return "timeout", cpu
-    if code != 0 and COMPILE_ERROR.search((tree / "model.log").read_text(errors="replace")):
+    if code == 5:
+        return "no test ran", cpu
+
+    # The build pass skips the test once its model is built, so any failure here is a build
+    # failure, a C++ one too, and never a kill
+    if code != 0:
         return "no build", cpu
     return None, cpu
 
