@@ -13,7 +13,7 @@ from lmb_ddr5 import (ACT, MPC, MRW, NOP, PRE, PREAB, RD, REFAB, REFSB, TIMING_R
                       Ddr5SubChannel, decode_first, encode_command)
 from lmb_format import (KIND_READ, KIND_RESP, KIND_WRITE, MODE_DELTA8, MODE_DELTA16, MODE_FULL,  # noqa: E402
                         RESP_DATA, RESP_ERROR, RESP_WRITE_DONE, STATUS_ADDRESS, STATUS_DEST,
-                        STATUS_FORMAT, TYPE_READ, TYPE_WRITE, ECC_CLEAN, ECC_CORRECTED,
+                        STATUS_FORMAT, STATUS_OK, STATUS_RETIRED, TYPE_READ, TYPE_WRITE, ECC_CLEAN, ECC_CORRECTED,
                         ECC_UNCORRECTABLE, ecc_decode, ecc_encode, unpack_head)
 from lmb_link_host import (LinkEndpoint, Request, build_packet, build_response_packet,  # noqa: E402
                            choose_mode, group_requests, parse_response_packet)
@@ -103,6 +103,75 @@ def test_reference_errors():
     raw = bytearray(build_packet(TYPE_READ, [Request(0, 21, 32, 3)], 1))
     raw[0] |= 3 << 2
     assert model.packet(1, bytes(raw)).fault
+
+
+def answer(rid, kind, status=STATUS_OK, size_field=1):
+    return {"rid": rid, "status": status, "size_field": size_field, "kind": kind, "reserved": 0}
+
+
+# unit 0x48 lies on sub-channel 1, rank 0 under the reset map, so on rank bit 2
+WINDOW_UNIT = 0x48
+WINDOW_BIT = 2
+
+
+def test_reference_return_window():
+    model = ReferenceModel(dest_id=1, retire_mask=1 << WINDOW_BIT)
+    assert model.rank_of(WINDOW_UNIT)[1] == WINDOW_BIT
+    old = model.read_bytes(WINDOW_UNIT, 64)[0]
+    outcome = model.packet(1, build_packet(TYPE_READ, [Request(0, 1, 64, WINDOW_UNIT)], 1))
+    assert outcome.responses[0].status == STATUS_RETIRED
+
+    # while the return is committed: a write, a read of it and a second write, in one class
+    model.open_window(WINDOW_BIT)
+    first, second = bytes(range(64)), bytes(range(64, 128))
+    model.packet(2, build_packet(TYPE_WRITE, [Request(1, 2, 64, WINDOW_UNIT, first), Request(0, 3, 64, WINDOW_UNIT),
+                                              Request(1, 4, 64, WINDOW_UNIT, second)], 1))
+    model.close_window(WINDOW_BIT, retired=False)
+    model.packet(2, build_packet(TYPE_WRITE, [Request(0, 5, 64, WINDOW_UNIT)], 1))
+    assert model.check_response(answer(1, RESP_ERROR, STATUS_RETIRED), None) == []
+
+    # the first write got status 5, so the read that was served sees the data from before it
+    assert model.check_response(answer(2, RESP_ERROR, STATUS_RETIRED), None) == []
+    assert model.check_response(answer(3, RESP_DATA), old) == []
+    assert model.check_response(answer(4, RESP_WRITE_DONE), None) == []
+    assert model.check_response(answer(5, RESP_DATA), second) == []
+    assert model.read_bytes(WINDOW_UNIT, 64)[0] == second and not model.open_writes
+
+
+def test_reference_return_window_order():
+    model = ReferenceModel(dest_id=1, retire_mask=1 << WINDOW_BIT)
+    model.open_window(WINDOW_BIT)
+    data = bytes(range(64))
+    model.packet(2, build_packet(TYPE_WRITE, [Request(1, 1, 64, WINDOW_UNIT, data), Request(0, 2, 64, WINDOW_UNIT)], 1))
+    model.packet(1, build_packet(TYPE_READ, [Request(0, 3, 64, WINDOW_UNIT + 32)], 1))
+
+    # a read served before the write's completion arrives says that the write executed
+    assert model.check_response(answer(2, RESP_DATA), data) == []
+    errors = model.check_response(answer(1, RESP_ERROR, STATUS_RETIRED), None)
+    assert len(errors) == 1 and "showed that write ID 1 executed" in errors[0]
+    # the read class has its own order
+    assert model.check_response(answer(3, RESP_ERROR, STATUS_RETIRED), None) == []
+
+    # status 5 after a request of the same class was served
+    model.packet(2, build_packet(TYPE_WRITE, [Request(1, 4, 64, WINDOW_UNIT, data), Request(0, 5, 64, WINDOW_UNIT)], 1))
+    assert model.check_response(answer(4, RESP_WRITE_DONE), None) == []
+    errors = model.check_response(answer(5, RESP_ERROR, STATUS_RETIRED), None)
+    assert len(errors) == 1 and "sent before it in class 2 was served" in errors[0]
+
+
+def test_reference_retire_window():
+    model = ReferenceModel(dest_id=1)
+    model.open_window(WINDOW_BIT)
+    data = bytes(range(64))
+    model.packet(2, build_packet(TYPE_WRITE, [Request(1, 1, 64, WINDOW_UNIT, data), Request(0, 2, 64, WINDOW_UNIT),
+                                              Request(0, 3, 32, WINDOW_UNIT)], 1))
+    model.close_window(WINDOW_BIT, retired=True)
+    assert model.check_response(answer(1, RESP_WRITE_DONE), None) == []
+    assert model.check_response(answer(2, RESP_ERROR, STATUS_RETIRED), None) == []
+    # served after a request that got status 5 in the same class
+    assert model.check_response(answer(3, RESP_DATA, size_field=0), data[:32])
+    outcome = model.packet(1, build_packet(TYPE_READ, [Request(0, 4, 64, WINDOW_UNIT)], 1))
+    assert outcome.responses[0].status == STATUS_RETIRED
 
 
 def test_delta_modes():

@@ -68,6 +68,50 @@ class Expected:
     op: int = 0
     note: str = ""
     sent_tck: int = None
+    # order of admission, counted over all requests
+    position: int = 0
+    # RankWindow while the request may get status 5 or be served
+    window: object = None
+    # a read: (sector index, write) for each sector last written by a write whose outcome
+    # was open when the read was sent
+    sources: tuple = ()
+    # a write whose outcome was open when it was sent: its data, whether it executed, and
+    # what served reads said about it as (ID, executed)
+    write_data: bytes = None
+    executed: bool = None
+    implied: list = field(default_factory=list)
+
+
+class RankWindow:
+    """Requests to one rank while a commit retires it or returns it to service.
+
+    Admission switches the rank's outcome once and takes the requests of a class in order,
+    so the answers of one class are a run of the old outcome followed by a run of the new."""
+
+    def __init__(self, bit, returning):
+        self.bit = bit
+        self.returning = returning
+        self.served = {}
+        self.retired = {}
+        self.counts = {"retired": 0, "served": 0}
+
+    def answer(self, expected, retired):
+        """Record one answer and return the order errors it shows."""
+        self.counts["retired" if retired else "served"] += 1
+        cls = expected.cls
+        (self.retired if retired else self.served).setdefault(cls, []).append(expected.position)
+        old, new = (self.retired, self.served) if self.returning else (self.served, self.retired)
+        names = {True: "got status 5", False: "was served"}
+        if retired != self.returning:
+            clash = any(position > expected.position for position in old.get(cls, ()))
+            other, when = names[self.returning], "after"
+        else:
+            clash = any(position < expected.position for position in new.get(cls, ()))
+            other, when = names[not self.returning], "before"
+        if clash:
+            return [f"ID {expected.rid} to rank bit {self.bit} {names[retired]}, although a request "
+                    f"sent {when} it in class {cls} {other}"]
+        return []
 
 
 @dataclass
@@ -89,6 +133,11 @@ class ReferenceModel:
         self.pattern_seed = pattern_seed
         self.image = {}
         self.unknown_sectors = set()
+        # sector -> writes whose outcome was open, in the order they were sent
+        self.open_writes = {}
+        self.windows = {}
+        self.retired_answers = []
+        self.admitted = 0
         self.in_flight = {}
         self.dropped = []
         self.fault_packets = 0
@@ -125,14 +174,101 @@ class ReferenceModel:
         for index in range(len(data) // SECTOR_BYTES):
             self.image[unit + index] = bytearray(data[index * SECTOR_BYTES:(index + 1) * SECTOR_BYTES])
             self.unknown_sectors.discard(unit + index)
+            self.open_writes.pop(unit + index, None)
 
     def forget_written(self):
         """After a datapath reset, written data may or may not have reached DRAM."""
         self.unknown_sectors.update(self.image.keys())
+        self.unknown_sectors.update(self.open_writes.keys())
+        self.open_writes.clear()
 
     def datapath_reset(self):
         self.in_flight.clear()
         self.forget_written()
+
+    # Writes whose outcome is open
+
+    def hold_write(self, write, data):
+        write.write_data = bytes(data)
+        for index in range(len(data) // SECTOR_BYTES):
+            self.open_writes.setdefault(write.address + index, []).append(write)
+
+    def sources_of(self, unit, size):
+        return tuple((index, self.open_writes[unit + index][-1]) for index in range(size // SECTOR_BYTES)
+                     if unit + index in self.open_writes)
+
+    def settle_write(self, write, executed):
+        """The write's answer says whether it executed. The sector then holds the last write
+        that executed, or what it held before the open writes."""
+        write.executed = executed
+        errors = [f"ID {rid}: its read data showed that write ID {write.rid} "
+                  f"{'executed' if implied else 'did not execute'}, but the write was "
+                  f"{'completed' if executed else 'answered with status 5'}"
+                  for rid, implied in write.implied if implied != executed]
+        for index in range(len(write.write_data) // SECTOR_BYTES):
+            unit = write.address + index
+            chain = self.open_writes.get(unit, [])
+            place = next((number for number, item in enumerate(chain) if item is write), None)
+            if place is None:
+                continue
+            if executed:
+                self.image[unit] = bytearray(write.write_data[index * SECTOR_BYTES:(index + 1) * SECTOR_BYTES])
+                self.unknown_sectors.discard(unit)
+                del chain[:place + 1]
+            else:
+                del chain[place]
+            if not chain:
+                del self.open_writes[unit]
+        return errors
+
+    def pick_sources(self, read, data):
+        """Expected bytes of each sector of a served read that an open write may have changed.
+        A write already answered decides it, and otherwise the data tells which way it went."""
+        expected = bytearray(read.data)
+        for index, write in read.sources:
+            start = index * SECTOR_BYTES
+            offset = (read.address + index - write.address) * SECTOR_BYTES
+            before = bytes(expected[start:start + SECTOR_BYTES])
+            after = write.write_data[offset:offset + SECTOR_BYTES]
+            if write.executed is not None:
+                expected[start:start + SECTOR_BYTES] = after if write.executed else before
+                continue
+            got = data[start:start + SECTOR_BYTES]
+            known = [i for i in range(SECTOR_BYTES) if start + i not in read.unknown]
+            match_after = sum(got[i] == after[i] for i in known)
+            match_before = sum(got[i] == before[i] for i in known)
+            implied = (read.rid, match_after == len(known))
+            if match_after != match_before and len(known) in (match_after, match_before) \
+                    and implied not in write.implied:
+                write.implied.append(implied)
+            if match_after > match_before:
+                expected[start:start + SECTOR_BYTES] = after
+        read.data = bytes(expected)
+
+    # Retirement and return to service
+
+    def open_window(self, bit, outstanding=True):
+        """From now on a request to the rank may get status 5 or be served, until close_window.
+        With outstanding set, so may every request to it in flight that expects to be served,
+        because the host cannot tell whether it has been admitted. A write among those has
+        already been applied, so status 5 leaves its sectors unknown."""
+        window = RankWindow(bit, bool(self.retire_mask >> bit & 1))
+        self.windows[bit] = window
+        if outstanding:
+            for expected in self.in_flight.values():
+                if expected.address is not None and expected.status == STATUS_OK \
+                        and self.rank_of(expected.address)[1] == bit:
+                    expected.window = window
+        return window
+
+    def close_window(self, bit, retired):
+        """The commit has been answered, so later requests get the new outcome alone."""
+        window = self.windows.pop(bit, None)
+        if retired:
+            self.retire_mask |= 1 << bit
+        else:
+            self.retire_mask &= ~(1 << bit)
+        return window
 
     # Request checks
 
@@ -147,7 +283,7 @@ class ReferenceModel:
         if unit * SECTOR_BYTES >= self.map.capacity * 65536:
             return STATUS_ADDRESS
         _, rank_sc = self.rank_of(unit)
-        if self.retire_mask >> rank_sc & 1:
+        if self.retire_mask >> rank_sc & 1 and rank_sc not in self.windows:
             return STATUS_RETIRED
         return STATUS_OK
 
@@ -161,6 +297,8 @@ class ReferenceModel:
             self.dropped.append(expected.rid)
             return False
         self.in_flight[expected.rid] = expected
+        self.admitted += 1
+        expected.position = self.admitted
         if self.clock is not None:
             expected.sent_tck = self.clock()
         outcome.responses.append(expected)
@@ -221,17 +359,22 @@ class ReferenceModel:
                                              message["size_field"], cls=cls, op=message["op"],
                                              address=unit, note="address"))
                 continue
+            window = self.windows.get(self.rank_of(unit)[1])
             if message["op"] == 1:
-                if self.admit(outcome, Expected(message["rid"], RESP_WRITE_DONE, STATUS_OK,
-                                                message["size_field"], cls=cls, op=1,
-                                                address=unit)):
-                    self.write_bytes(unit, write_data)
+                expected = Expected(message["rid"], RESP_WRITE_DONE, STATUS_OK, message["size_field"],
+                                    cls=cls, op=1, address=unit, window=window)
+                if self.admit(outcome, expected):
+                    if window is None:
+                        self.write_bytes(unit, write_data)
+                    else:
+                        self.hold_write(expected, write_data)
                     outcome.executed.append(("W", unit, size))
             else:
                 data, unknown = self.read_bytes(unit, size)
                 if self.admit(outcome, Expected(message["rid"], RESP_DATA, STATUS_OK,
                                                 message["size_field"], data=data, unknown=unknown,
-                                                cls=cls, op=0, address=unit)):
+                                                cls=cls, op=0, address=unit, window=window,
+                                                sources=self.sources_of(unit, size))):
                     outcome.executed.append(("R", unit, size))
         return outcome
 
@@ -244,6 +387,27 @@ class ReferenceModel:
         if expected is None:
             return [f"response for ID {rid} that is not in flight (duplicate or unknown)"]
         errors = []
+
+        # a request whose rank was being retired or returned: status 5 means not executed
+        if expected.window is not None:
+            retired = response["kind"] == RESP_ERROR and response["status"] == STATUS_RETIRED
+            errors += expected.window.answer(expected, retired)
+            if retired:
+                self.retired_answers.append(rid)
+                if expected.op == 1 and expected.write_data is not None:
+                    errors += self.settle_write(expected, False)
+                elif expected.op == 1:
+                    self.unknown_sectors.update(range(expected.address, expected.address + expected.size_field + 1))
+                if response["size_field"] != expected.size_field:
+                    errors.append(f"ID {rid}: size field {response['size_field']}, expected {expected.size_field}")
+                return errors
+        if expected.write_data is not None:
+            executed = response["kind"] == RESP_WRITE_DONE and response["status"] == STATUS_OK
+            errors += self.settle_write(expected, executed)
+        if expected.sources and response["kind"] == RESP_DATA and data is not None \
+                and len(data) == len(expected.data):
+            self.pick_sources(expected, data)
+
         if self.ecc is not None and expected.kind == RESP_DATA and response["kind"] == RESP_DATA:
             errors += self.ecc.expect(expected, response, data)
         if response["kind"] != expected.kind:
