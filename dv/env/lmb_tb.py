@@ -239,6 +239,8 @@ class HostSide:
         self.answered_cycle = {}
         self.lost_links = 0
         self.reads_sent = 0
+        # IDs that a test has put on the link by hand and that new requests must not take
+        self.reserved_ids = set()
 
     # Sending
 
@@ -246,7 +248,8 @@ class HostSide:
         for _ in range(1024):
             rid = self.next_rid
             self.next_rid = (self.next_rid + 1) & 0x3FF
-            if rid not in self.model.in_flight and rid not in self.request_class:
+            if rid not in self.model.in_flight and rid not in self.request_class \
+                    and rid not in self.reserved_ids:
                 return rid
         raise TestFailure("no free request ID")
 
@@ -369,6 +372,7 @@ class Testbench:
         self.reset_hold = 4
         self.released_at = None
         self.first_ready_after = None
+        self.first_flit_taken = None
         self.apb_log = []
         self.apb_mem_cycle = []
         self.irq_level = 0
@@ -439,8 +443,10 @@ class Testbench:
             dut.rst_mem_ni.value = 1
             self.link_reset = self.mem_reset = False
 
-    async def datapath_reset(self, which="mem", cycles=8):
-        """Pulse rst_link_ni or rst_mem_ni alone."""
+    async def datapath_reset(self, which="mem", cycles=8, offer=None):
+        """Pulse rst_link_ni or rst_mem_ni alone. With offer, that flit replaces every flit on
+        its way down halfway through the reset, so that it waits on rx_flit_i until the block
+        takes it."""
         dut = self.dut
         self.log.info("datapath reset through %s", which)
         self.datapath_reset_since = self.link_cycle
@@ -453,8 +459,16 @@ class Testbench:
         for device in self.devices:
             device.reset_all()
         self.phy.queue.clear()
-        await ClockCycles(dut.clk_link_i if which == "link" else dut.clk_mem_i, cycles)
-        await FallingEdge(dut.clk_link_i if which == "link" else dut.clk_mem_i)
+        clock = dut.clk_link_i if which == "link" else dut.clk_mem_i
+        if offer is not None:
+            # the other domain follows through its synchronizer, so the flit goes on halfway
+            await ClockCycles(clock, cycles // 2)
+            self.down.clear()
+            self.rx_queue.clear()
+            self.rx_queue.append(offer)
+            cycles -= cycles // 2
+        await ClockCycles(clock, cycles)
+        await FallingEdge(clock)
         if which == "link":
             dut.rst_link_ni.value = 1
             self.link_reset = False
@@ -463,8 +477,11 @@ class Testbench:
             self.mem_reset = False
         self.released_at = self.link_cycle
         self.first_ready_after = None
+        self.first_flit_taken = None
 
-    async def register_reset(self, cycles=4):
+    async def register_reset(self, cycles=4, at_release=None):
+        """Pulse presetn_i. at_release is called in the step that raises it, so that a test
+        can drive the APB inputs of the first cycle after the reset."""
         dut = self.dut
         dut.presetn_i.value = 0
         self.reg_reset = True
@@ -472,6 +489,8 @@ class Testbench:
         await FallingEdge(dut.pclk_i)
         dut.presetn_i.value = 1
         self.reg_reset = False
+        if at_release is not None:
+            at_release()
 
     async def reg_reset_monitor(self):
         """pready_o stays low in reset, and every access completes in its first access cycle,
@@ -533,6 +552,7 @@ class Testbench:
                 self.fail(f"link cycle {now}: rx_ready_o {rx_ready} tx_valid_o {tx_valid} during reset")
             if rx_ready and not in_reset and self.released_at is not None and self.first_ready_after is None:
                 self.first_ready_after = (now - self.released_at, presented is not None)
+                self.first_flit_taken = presented
             if presented is not None and rx_ready:
                 self.rx_queue.popleft()
                 if self.log_flits:
