@@ -8,9 +8,9 @@ import pytest
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 from lmb_ddr5 import REF_MODE_BIT, REF_MODE_MR, REFAB, REFSB, TIMING_NAMES, TIMING_RESET
-from lmb_format import KIND_WRITE, RESP_ERROR, STATUS_OK, STATUS_RETIRED
+from lmb_format import KIND_WRITE
 from lmb_link_host import Request
-from lmb_ref import SECTOR_BYTES, ReferenceModel
+from lmb_ref import SECTOR_BYTES
 from lmb_tb import (APB_PERIOD_PS, COMMIT_GO, MaintTestbench, INIT_MPC, INIT_MRW, INIT_RESET, INIT_WAIT,
                     INT_COMMIT_DONE, REG_COMMIT, REG_DEST_ID, REG_INT_ENABLE, REG_INT_STATUS,
                     REG_LINK_REPLAY_TIMEOUT, REG_PAGE_POLICY, REG_QOS_MAP, REG_REF_CTRL, REG_RETIRE, REG_STATUS,
@@ -66,59 +66,10 @@ def reconfig_seeds():
     return values
 
 
-# Reference model with a retirement in flight
-
-class ReconfigModel(ReferenceModel):
-    """While a retirement or a return to service is being committed, a request to that rank
-    may be served or answered with status 5. The model expects it served and also takes the
-    error, after which the write's sectors are no longer known."""
-
-    def __init__(self, *args, **kwargs):
-        super().__init__(*args, **kwargs)
-        self.undecided_mask = 0
-        self.retired_answers = []
-
-    def open_window(self, bit, outstanding=True):
-        """From now on a request to the rank may get status 5. With outstanding set, so may
-        every request to it that is still in flight, because the host cannot tell whether it
-        has been admitted."""
-        self.undecided_mask |= 1 << bit
-        if outstanding:
-            for expected in self.in_flight.values():
-                if expected.address is not None and expected.status == STATUS_OK \
-                        and self.rank_of(expected.address)[1] == bit:
-                    expected.either_retired = True
-
-    def admit(self, outcome, expected):
-        if self.undecided_mask and expected.address is not None and expected.status == STATUS_OK:
-            _, bit = self.rank_of(expected.address)
-            if self.undecided_mask >> bit & 1:
-                expected.either_retired = True
-        return super().admit(outcome, expected)
-
-    def check_response(self, response, data):
-        rid = response["rid"]
-        expected = self.in_flight.get(rid)
-        if (expected is not None and getattr(expected, "either_retired", False)
-                and response["kind"] == RESP_ERROR and response["status"] == STATUS_RETIRED):
-            del self.in_flight[rid]
-            self.retired_answers.append(rid)
-            if expected.op == 1:
-                sectors = expected.size_field + 1
-                self.unknown_sectors.update(range(expected.address, expected.address + sectors))
-            if response["size_field"] != expected.size_field:
-                return [f"ID {rid}: size field {response['size_field']}, expected {expected.size_field}"]
-            return []
-        return super().check_response(response, data)
-
-
 class ReconfigBench(Testbench):
     def __init__(self, dut, settings):
         settings.record_commands = True
         super().__init__(dut, settings)
-        s = self.settings
-        self.host.model = ReconfigModel(dest_id=s.dest_id, address_map=s.map,
-                                        pattern_seed=self.pattern_seed)
         self.commit_cycles = []
         # (memory cycle of the COMMIT write, old set, new set) of every timing swap
         self.swap_log = []
@@ -743,15 +694,13 @@ def check_stored_writes(tb, writes, label):
 async def retire(tb, load, sc, rank, label, retired=True, outstanding=True):
     """Commit RETIRE with the rank's bit set or cleared while traffic may reach it."""
     model = tb.host.model
-    bit = 1 << (2 * sc + rank)
-    mask = (model.retire_mask | bit) if retired else (model.retire_mask & ~bit)
-    model.retire_mask &= ~bit
-    model.open_window(2 * sc + rank, outstanding)
+    bit = 2 * sc + rank
+    mask = (model.retire_mask | 1 << bit) if retired else (model.retire_mask & ~(1 << bit))
+    model.open_window(bit, outstanding)
     await tb.reg_write(REG_RETIRE, mask)
     since = tb.tck()
     result, cycles = await timed_commit(tb, GROUP_RETIRE, label=label)
-    model.undecided_mask &= ~bit
-    model.retire_mask = mask
+    model.close_window(bit, retired)
     return since, cycles
 
 
@@ -910,6 +859,88 @@ async def retire_and_return(dut):
     assert load.sent > 1000
 
 
+async def send_to_rank(tb, pairs, reads, sent, gap=4):
+    """A write and a read of one block in a write-class packet, and a read of another block
+    in the read class, over and over. The two classes use their own blocks."""
+    host = tb.host
+    turn = 0
+    while True:
+        unit = pairs[turn % len(pairs)]
+        if not host.blocked(2, unit // 8, 1):
+            packet = [Request(1, host.allocate_rid(), 64, unit, tb.random_data(64)),
+                      Request(0, host.allocate_rid(), 64, unit)]
+            host.send_requests(2, packet)
+            sent += [(tb.mem_cycle, request.rid) for request in packet]
+        unit = reads[turn % len(reads)]
+        if not host.blocked(1, unit // 8, 0):
+            request = Request(0, host.allocate_rid(), 64, unit)
+            host.send_requests(1, [request])
+            sent.append((tb.mem_cycle, request.rid))
+        turn += 1
+        await ClockCycles(tb.dut.clk_link_i, gap)
+
+
+@cocotb.test()
+async def return_under_traffic(dut):
+    """A retired rank is returned to service while both classes keep sending to it. Each of
+    these requests may get status 5 or be served, status 5 only ahead of the served ones of
+    its class, and a write answered with status 5 must leave the block as it was. A request
+    sent after the commit was seen answered must be served."""
+    sc, rank = 1, 0
+    bit = 2 * sc + rank
+    tb, rng, load = await start_bench(dut, 1 / 3)
+    load.outstanding = 48
+    host = tb.host
+    model = host.model
+
+    # blocks of the rank with known data, written before it is retired
+    units = sorted({rank_unit(rng, sc, rank) & ~7 for _ in range(16)})
+    pairs, reads = units[:8], units[8:]
+    written = [Request(1, host.allocate_rid(), 64, unit, tb.random_data(64)) for unit in units]
+    host.send_requests(2, written)
+    await answered_within(tb, [request.rid for request in written], 4000, "writes before the retirement")
+    await retire(tb, load, sc, rank, "retire")
+    await wait_self_refresh(tb, sc, rank, 6000, "retire")
+    await ClockCycles(dut.clk_link_i, 500)
+
+    # the requests still in flight expect status 5, so the COMMIT write waits for them
+    window = model.open_window(bit, outstanding=False)
+    fixed = [rid for rid, expected in model.in_flight.items()
+             if expected.address is not None and tb.rank_bit(expected.address) == bit]
+    await answered_within(tb, fixed, 4000, "requests to the retired rank")
+    answers_before = len(model.retired_answers)
+    sent = []
+    sender = cocotb.start_soon(send_to_rank(tb, pairs, reads, sent))
+    await ClockCycles(dut.clk_link_i, 40)
+    await tb.reg_write(REG_RETIRE, model.retire_mask & ~(1 << bit))
+    since = tb.tck()
+    await timed_commit(tb, GROUP_RETIRE, label="return under traffic")
+    written_at = tb.commit_start
+    done_at = tb.mem_cycle
+    model.close_window(bit, retired=False)
+    await ClockCycles(dut.clk_link_i, 200)
+    sender.cancel()
+    check_exit(tb, sc, rank, since, "return under traffic")
+    await finish_load(tb, load)
+
+    # the data of every write that executed, and of none that did not
+    probe = [Request(0, host.allocate_rid(), 64, unit) for unit in units]
+    host.send_requests(1, probe)
+    await answered_within(tb, [request.rid for request in probe], 4000, "reads after the return")
+
+    retired = set(model.retired_answers[answers_before:])
+    after_write = [rid for cycle, rid in sent if written_at < cycle < done_at]
+    turned_away = sum(1 for rid in after_write if rid in retired)
+    served = sum(1 for cycle, rid in sent if cycle < done_at and rid not in retired)
+    tb.log.info("return under traffic: %d requests to the rank in the window, %d sent after the COMMIT "
+                "write got status 5, %d sent before the answer was seen were served, window counts %s",
+                sum(1 for cycle, _ in sent if cycle < done_at), turned_away, served, window.counts)
+    tb.finish()
+    # the rank stays out of service for T_XS after its SRX, and the answer follows the exit refresh
+    assert turned_away > 0, "no request sent after the COMMIT write got status 5"
+    assert served > 0, "no request sent before COMMIT_DONE was seen was served"
+
+
 # Retirement with writes below the low water mark
 
 RESULT_TIMED_OUT = 3
@@ -951,8 +982,7 @@ async def retire_writes_below_low_mark(dut):
         await load.stop()
         raise TestFailure(f"retirement not answered {RANK_WAIT_LIMIT + 4000} memory cycles after its COMMIT write")
     cycles = tb.mem_cycle - start
-    model.undecided_mask &= ~(1 << bit)
-    model.retire_mask = 1 << bit
+    model.close_window(bit, retired=True)
     status = await tb.reg_read(REG_INT_STATUS)
     drained = sum(1 for _, name, r, _, _ in device.commands if name == "WR" and r == rank)
     tb.log.info("retirement with writes below the low mark: COMMIT_RESULT %d after %d memory cycles, "
@@ -1185,8 +1215,7 @@ async def commit_timeout_retire(dut):
     await tb.reg_write(REG_RETIRE, 1 << bit)
     host.model.open_window(bit)
     answer = await commit_until_timeout(tb, GROUP_TIMING | GROUP_RETIRE | GROUP_LINK, sc, "retirement")
-    host.model.undecided_mask &= ~(1 << bit)
-    host.model.retire_mask = 1 << bit
+    host.model.close_window(bit, retired=True)
     device = tb.devices[sc]
     if device.ranks[rank].power_state == "self-refresh":
         tb.fail("the retirement timed out with the rank in self-refresh")
@@ -1601,8 +1630,7 @@ async def commit_every_group(dut):
         device.mode_change_to = True
     host.model.open_window(bit)
     result, cycles = await timed_commit(tb, 0xFF, swap_to=TIMING_B, label="every group")
-    host.model.undecided_mask &= ~(1 << bit)
-    host.model.retire_mask = 1 << bit
+    host.model.close_window(bit, retired=True)
     for device in tb.devices:
         device.mode_change_to = None
     modes = dram_modes(tb)
@@ -1926,7 +1954,7 @@ RECONFIG_TESTS = ["swap_read_load", "swap_mix_load", "commit_latency", "refresh_
                   "link_reset_after_commits", "power_settings_load", "retire_writes_below_low_mark",
                   "refresh_bank_mode_load", "commit_timeout_rate", "commit_timeout_retire",
                   "commit_timeout_register_reset", "commit_every_group", "commit_link_reset",
-                  "commit_register_reset_in_access"]
+                  "commit_register_reset_in_access", "return_under_traffic"]
 
 KNOWN = {}
 

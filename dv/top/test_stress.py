@@ -92,6 +92,8 @@ class Committed:
         self.power = power
         self.scrub_rate = scrub_rate
         self.retired = 0
+        # every retirement and return window, for the counts of the report
+        self.windows = []
 
 
 # Traffic
@@ -106,7 +108,6 @@ class StressLoad:
         self.write_share = write_share
         self.outstanding = outstanding
         self.idle = set()
-        self.hold = set()
         self.running = True
         self.sent = 0
         self.faults = {"capacity": 0, "alignment": 0, "destination": 0, "write in read": 0}
@@ -132,7 +133,7 @@ class StressLoad:
             unit = place(rng, size, block)
         else:
             block = rng.randrange(BLOCKS)
-            if tb.rank_bit(block * 8) in self.idle | self.hold:
+            if tb.rank_bit(block * 8) in self.idle:
                 return None
             unit = place(rng, size, block)
             if draw < 0.02 and size >= 64:
@@ -267,20 +268,25 @@ def random_power(rng):
             "zq_interval": rng.randint(1, 4)}
 
 
-def rank_in_flight(tb, bit):
+def fixed_in_flight(tb, bit):
     return [rid for rid, expected in tb.host.model.in_flight.items()
-            if expected.address is not None and expected.address < BLOCKS * 8 and tb.rank_bit(expected.address) == bit]
+            if expected.window is None and expected.address is not None and expected.address < BLOCKS * 8
+            and tb.rank_bit(expected.address) == bit]
 
 
-async def drain_rank(tb, bit, label, limit=8000):
-    """Wait until no request to the rank is in flight. A request answered with status 5 before
-    a return to service and admitted after it would be served, which the model cannot tell."""
+async def open_windows(tb, state, bits, label, limit=8000):
+    """Requests to these ranks get either outcome from now on. Those already in flight expect
+    the old one, so the COMMIT write waits until they are answered, while traffic to the
+    ranks goes on."""
+    for bit in bits:
+        state.windows.append(tb.host.model.open_window(bit, outstanding=False))
     start = tb.link_cycle
-    while rank_in_flight(tb, bit):
-        if tb.link_cycle - start > limit:
-            raise TestFailure(f"{label}: requests to rank bit {bit} unanswered after {limit} link cycles, "
-                              f"IDs {rank_in_flight(tb, bit)[:8]}")
-        await ClockCycles(tb.dut.clk_link_i, 16)
+    for bit in bits:
+        while fixed_in_flight(tb, bit):
+            if tb.link_cycle - start > limit:
+                raise TestFailure(f"{label}: requests to rank bit {bit} unanswered after {limit} link cycles, "
+                                  f"IDs {fixed_in_flight(tb, bit)[:8]}")
+            await ClockCycles(tb.dut.clk_link_i, 16)
 
 
 async def commit_step(tb, rng, state, load, number):
@@ -344,14 +350,7 @@ async def commit_step(tb, rng, state, load, number):
         await tb.reg_write(REG_RETIRE, retire_mask)
         notes.append(f"RETIRE {retire_mask:04b}")
 
-    # ranks coming back get no traffic until the commit has ended
-    for bit in returning:
-        load.hold.add(bit)
-        await drain_rank(tb, bit, f"commit {number}")
-    for bit in retiring:
-        model.open_window(bit, True)
-    for bit in returning:
-        model.undecided_mask |= 1 << bit
+    await open_windows(tb, state, retiring + returning, f"commit {number}")
     for sc, mode_2x in mode_change.items():
         tb.devices[sc].mode_change_to = mode_2x
 
@@ -375,11 +374,8 @@ async def commit_step(tb, rng, state, load, number):
         if tb.devices[sc].ranks[rank].power_state != "self-refresh":
             tb.fail(f"{label}: the commit ended before sc{sc} rank {rank} was in self-refresh")
     for bit in retiring + returning:
-        model.undecided_mask &= ~(1 << bit)
+        model.close_window(bit, retired=bit in retiring)
     state.retired = retire_mask
-    model.retire_mask = retire_mask
-    for bit in returning:
-        load.hold.discard(bit)
     return groups
 
 
@@ -459,17 +455,14 @@ async def stress(dut):
 
     # every rank back in service, so that the blocks hit by errors can be read back
     load.idle = set()
-    for bit in range(4):
-        if state.retired >> bit & 1:
-            load.hold.add(bit)
-            await drain_rank(tb, bit, "final return")
-            tb.host.model.undecided_mask |= 1 << bit
-    if state.retired:
+    returning = [bit for bit in range(4) if state.retired >> bit & 1]
+    if returning:
+        await open_windows(tb, state, returning, "final return")
         await tb.reg_write(REG_RETIRE, 0)
         await timed_commit(tb, 1 << GROUP_RETIRE, label="final return to service")
-        tb.host.model.undecided_mask = 0
-        tb.host.model.retire_mask = state.retired = 0
-        load.hold.clear()
+        for bit in returning:
+            tb.host.model.close_window(bit, retired=False)
+        state.retired = 0
     await ClockCycles(dut.clk_link_i, 1000)
     injector.running = False
     await load.stop()
@@ -495,6 +488,11 @@ async def stress(dut):
     for device in tb.devices:
         for name, value in device.counts.items():
             counts[name] = counts.get(name, 0) + value
+    windows = {}
+    for window in state.windows:
+        kind = windows.setdefault("return" if window.returning else "retire", {"retired": 0, "served": 0})
+        for outcome, count in window.counts.items():
+            kind[outcome] += count
     power_events = {}
     for device in tb.devices:
         for _, _, name in device.power_log:
@@ -502,7 +500,7 @@ async def stress(dut):
         power_events["ZQ"] = power_events.get("ZQ", 0) + sum(1 for entry in device.zq_log if entry[2] == "start")
     report(f"STRESS seed={tb.seed} requests={load.sent} responses={tb.host.responses} "
            f"commits={len(commits)} groups={sorted(set(g for c in commits for g in c))} "
-           f"retired_answers={len(tb.host.model.retired_answers)} faults={load.faults} "
+           f"retired_answers={len(tb.host.model.retired_answers)} window_answers={windows} faults={load.faults} "
            f"injected_blocks={len(injector.flipped)} poisoned={ledger.poisoned} host_ce={ce} host_ue={ue} "
            f"scrub_ce={scrub_ce} scrub_ue={scrub_ue} ambiguous={ledger.ambiguous} "
            f"link_crc={link_counts['ERR_LINK_CRC'][0]} commands={counts} power={power_events} "
