@@ -946,6 +946,32 @@ again from the cycle after the exit refresh is on the command port. A commit
 that retires a rank completes once the rank is in self-refresh, and a commit
 that clears the bit completes once the exit refresh has issued.
 
+While a return to service is being committed, a request to the rank has one
+of two outcomes. It is either answered with status 5 and not executed, so a
+write answered that way leaves the memory as it was, or it is served as
+usual. Which one depends only on the cycle in which admission takes it:
+status 5 up to the cycle of the exit refresh, served after it. Admission takes
+the requests of one class in order, so the requests of one class to the rank
+get a run of status 5 followed by a run of served ones, and a request sent
+after one that was served in its class is served too. A request that the host
+sends after it has seen the commit answered (``COMMIT_DONE`` or
+``COMMIT_BUSY`` low) is served. A request admitted before the commit's image
+reaches the memory domain gets status 5. Note that the host cannot see
+admission, and a request sent before the ``COMMIT`` write may still wait in
+the block (for a credit or a write slot) and be admitted after the exit
+refresh, so such a request can also get either answer.
+
+For example, the host sends a write of a block and then a read of it in
+one write packet while the return is in flight. The answers can be status 5
+for both, status 5 for the write and data from before the write for the read,
+or a completion for the write and the new data for the read. The write is
+never completed with the read answered with status 5.
+
+A retirement is the same the other way round. The requests of a class to
+the rank are served up to the cycle the bit reaches the memory side and
+answered with status 5 from then on, so a request sent after one that got
+status 5 gets status 5 too.
+
 A datapath reset with the bit set leaves the rank retired: the rank setup
 puts it into self-refresh before traffic starts.
 

@@ -174,13 +174,31 @@ or its watchdog. Seeds are fixed in ``dv/tests/cases/seeds.txt``.
        ``INT_STATUS.DROPPED_ID`` record the drop.
      - R10
    * - ``test_reset::link_reset``, ``mem_reset``
-     - Each datapath reset alone with requests in flight. The host must see
-       INIT, the initialization table must play again, and new traffic must be
-       answered.
+     - Each datapath reset alone in mid-traffic. The host must see INIT, no
+       request from before the reset may be answered, the initialization
+       table must play again, and new traffic must be answered.
+     -
+   * - ``test_reset::link_reset_first_flit``, ``mem_reset_first_flit``
+     - Each datapath reset alone, held for 40 cycles of its clock with
+       requests in flight. Halfway through it a read-class flit with sequence
+       number 0 and a whole read packet replaces every flit on its way down,
+       so it is on ``rx_flit_i`` in the first cycle after the reset. The block
+       must take exactly that flit in the first cycle in which ``rx_ready_o``
+       is high, and must never answer its read, because the link is down until
+       the memory side has initialized. The link must then come up again and
+       serve new traffic.
      -
    * - ``test_reset::register_reset``
-     - Register reset in mid-traffic, then an access in the first cycle after
-       it. Traffic continues and the link stays up.
+     - Register reset in mid-traffic, then reads of ``ID``, ``DEST_ID``,
+       ``LAT`` and ``STATUS`` right after it, which return their reset values
+       and ``INIT_DONE``. Traffic continues and the link stays up.
+     -
+   * - ``test_reset::register_reset_first_access``
+     - Register reset in mid-traffic, with a ``DEST_ID`` write driven by hand
+       whose setup phase is in the first register cycle after ``presetn_i``
+       rises. ``pready_o`` must rise by the fourth register cycle, without
+       ``pslverr_o``, and ``DEST_ID`` must then read the new value while the
+       traffic runs on with the old one. The link stays up.
      -
    * - ``test_perf::latency``
      - 24 unloaded 64-byte reads to closed banks, 400 link cycles apart. The
@@ -263,7 +281,10 @@ Cover points
    * - Refresh postponed to its limit under row hits
      - ``refresh_row_hits``
    * - Each reset alone with traffic in flight
-     - ``test_reset``
+     - ``link_reset``, ``mem_reset``, ``register_reset``
+   * - A transfer offered in the first cycle after each reset
+     - ``link_reset_first_flit``, ``mem_reset_first_flit``,
+       ``register_reset_first_access``
 
 Live reconfiguration
 --------------------
@@ -357,6 +378,18 @@ power-down must also keep ``T_CPDED`` after the PDE.
        Queued reads are served, every write answered OK is found in the
        device model's memory, 24 later requests get status 5, and the rank
        gets nothing but drain commands, refresh and SRE, then nothing at all.
+     -
+   * - ``return_under_traffic``
+     - A rank of sub-channel 1 with 16 written blocks is retired under the
+       2:1 mix, and while its return is committed the host keeps sending it
+       a write and a read of one block in each write-class packet and a read
+       of another block in the read class, every 4 link cycles. The rank must
+       get SRX and then the exit REFab. Some request sent after the
+       ``COMMIT`` write must get status 5, because the rank stays out of
+       service for ``T_XS`` after its SRX, and some request sent before the
+       answer was seen must be served, because the answer follows the exit
+       refresh. The model checks every answer as described below, and the 16
+       blocks are read back.
      -
    * - ``retire_writes_below_low_mark``
      - Four writes to one rank, below the low water mark, while the load
@@ -537,9 +570,21 @@ These tests depend on the following decisions.
        possible, and no request is lost meanwhile.
    * - What does a request to a rank whose retirement or return is being
        committed get?
-     - Either outcome. It may be served, or answered with status 5 without
-       being executed, from the ``COMMIT`` write until the commit ends. The
-       sectors of a write answered with status 5 are no longer checked.
+     - Status 5 without being executed, or served, for a request sent from
+       just before the ``COMMIT`` write until the answer is seen. The model
+       keeps the writes of that window apart until their answers come, so a
+       write answered with status 5 leaves the data as it was and one
+       completed takes effect in its place in the class order. A read behind
+       such a write returns one of the two, and its data must agree with the
+       write's answer. In each class the answers must be one run of the old
+       outcome and then one of the new. Before the ``COMMIT`` write the
+       testbench waits for the requests to the rank sent before the window,
+       which expect the old outcome, while new traffic to the rank goes on.
+       The other commits of ``RETIRE`` in ``test_reconfig``, all but the one
+       of ``retire_during_drain`` and the return of ``return_under_traffic``,
+       let a request in flight at the ``COMMIT`` write get either answer as
+       well, and a write among them answered with status 5 leaves its sectors
+       unchecked.
    * - How is the refresh debt counted across self-refresh and a rate
        change?
      - As the specification says for self-refresh: due points inside it are
@@ -900,10 +945,7 @@ run. The refresh count starts at the setup's MR4 write, so a periodic ZQCal
 Start that comes before a rank's first refresh does not move it as an MPC of
 the initialization table would. At the MRW that follows an SRX, a positive
 debt is carried into the new mode as the specification's Self-refresh section
-states, doubled into 2x mode and halved, rounded up, out of it. While a retirement or a return to service is being committed, a
-request to that rank may be served or answered with status 5, as the
-specification allows, and only the new outcome is accepted after the commit
-has ended.
+states, doubled into 2x mode and halved, rounded up, out of it.
 
 .. list-table::
    :header-rows: 1
@@ -958,12 +1000,12 @@ has ended.
        ``LOG_SCRUB_ADDR`` must match the model.
    * - Retirement
      - Commits of group 4 retire a rank or return one to service, with at
-       most two ranks retired. Traffic keeps reaching a retired rank and must
-       get status 5. A retired rank must be in self-refresh when its commit
-       ends. Before a return the testbench stops sending to the rank and
-       waits for its answers, because a request answered with status 5 and
-       one served after the return cannot be told apart in flight. Every
-       rank is returned to service before the end.
+       most two ranks retired. Traffic keeps reaching every rank, also while
+       its retirement or return is committed, and the reference model takes
+       the outcomes of the specification's Rank retirement section, as decided
+       under `Live reconfiguration`_. A retired rank must be in self-refresh when its
+       commit ends. Every rank is returned to service before the end, and the
+       ``STRESS`` line counts the answers of each kind in these windows.
    * - ECC errors
      - One to three beats of a burst with nothing in flight get one or two
        flipped bits, and every block hit is read whole at the end. While
