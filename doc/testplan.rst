@@ -395,8 +395,8 @@ power-down must also keep ``T_CPDED`` after the PDE.
      - Four writes to one rank, below the low water mark, while the load
        keeps reads to every other rank ready. The rank is then retired. The
        commit must be answered 1 with the writes issued and the rank in
-       self-refresh, or 3 (timed out) no sooner than 65,536 memory cycles
-       after the ``COMMIT`` write with ``COMMIT_DONE`` and
+       self-refresh, or 3 (timed out) no sooner than the reset value of
+       ``COMMIT_WAIT`` (65,536 memory cycles) after the ``COMMIT`` write with ``COMMIT_DONE`` and
        ``COMMIT_TIMEOUT`` set. Either way later requests to the rank get
        status 5 and the written data is in the device model.
      -
@@ -408,16 +408,18 @@ power-down must also keep ``T_CPDED`` after the PDE.
        later request to the rank is served.
      -
    * - ``commit_timeout_rate``
-     - Under the 2:1 mix with a tREFI of 4,092 tCK, ``POSTPONE`` 15 and
-       ``PULLIN`` 0, once both ranks of sub-channel 0 owe four refreshes, one
-       commit on sub-channel 0 names set B with ``T_RFC1`` and ``T_RFC2`` at
-       4,095 tCK, the 2x rate, open page and the retirement of rank 1. A
-       REFab then takes as long as a due point, so the rate change never
-       pays the debt. The answer must come no sooner than 7 + W + 65,536
-       memory cycles after the ``COMMIT`` write and no later than
-       25 + W + 65,538 memory cycles and four register cycles after it, and
-       read 3 with ``COMMIT_DONE``, ``COMMIT_TIMEOUT`` and ``irq_o`` set. The device model checks set B
-       from then on. A commit of set A must then be answered 1 without
+     - Under the 2:1 mix with a tREFI of 4,092 tCK, ``POSTPONE`` 15,
+       ``PULLIN`` 0 and ``COMMIT_WAIT`` at 3,000 memory cycles, once both
+       ranks of sub-channel 0 owe four refreshes, one commit on sub-channel 0
+       names set B with ``T_RFC1`` and ``T_RFC2`` at 4,095 tCK, the 2x rate,
+       open page and the retirement of rank 1. A REFab then takes as long as
+       a due point, so the rate change never pays the debt. A write to
+       ``COMMIT_WAIT`` while the commit is busy must get PSLVERR and leave
+       it at 3,000. The answer must come no sooner than 7 + W + 3,000 memory
+       cycles after the ``COMMIT`` write and no later than 25 + W + 3,002
+       memory cycles and four register cycles after it, and read 3 with
+       ``COMMIT_DONE``, ``COMMIT_TIMEOUT`` and ``irq_o`` set. The device
+       model checks set B from then on. A commit of set A must then be answered 1 without
        ``COMMIT_TIMEOUT``, both ranks must reach the 2x mode, sub-channel 0
        must keep closed page and serve rank 1, and every request sent before
        and during the wait must be answered. A memory-domain reset must then
@@ -431,15 +433,21 @@ power-down must also keep ``T_CPDED`` after the PDE.
        it, requests to it must get status 5 and the old ``DEST_ID`` must
        still apply. The requests are sent only then, because under set B
        rank 1 refreshes at its limit all the time and its queued reads hold
-       up the read class.
+       up the read class. The rank is then returned to service under the
+       same ``COMMIT_WAIT``, and that commit, whose wait ends with the exit
+       refresh long before the limit, must be answered 1 after SRX and the
+       exit REFab.
      -
    * - ``commit_timeout_register_reset``
      - The rate commit of ``commit_timeout_rate`` without groups 2 and 4,
-       with a register reset halfway through its wait. Until the answer
-       ``COMMIT_BUSY`` must read 1, a ``COMMIT`` write must get PSLVERR and
-       a shadow write must be taken. The answer must read 3, no sooner than
-       the commit could time out. A commit of set A must then let both
-       ranks reach the 2x mode.
+       with a register reset halfway through its 3,000-cycle wait. After the
+       reset ``COMMIT_WAIT`` must read its reset value of 65,536, and until
+       the answer ``COMMIT_BUSY`` must read 1, a ``COMMIT`` write and a
+       ``COMMIT_WAIT`` write must get PSLVERR and a shadow write must be
+       taken. The answer must read 3 at the time-out of the limit the commit
+       started with, from 7 + W + 3,000 to 25 + W + 3,002 memory cycles and
+       ten register cycles after the ``COMMIT`` write. A commit of set A must
+       then let both ranks reach the 2x mode.
      -
    * - ``commit_every_group``
      - Under the 2:1 mix, one commit of all eight groups on both
@@ -554,10 +562,11 @@ These tests depend on the following decisions.
        that shows the new set alone, or an answer, sooner than 7 + W memory
        cycles after the write fails.
    * - How is the time-out of the refresh-rate and retirement steps
-       (65,536 memory cycles) provoked at the ports?
+       (``COMMIT_WAIT``) provoked at the ports?
      - By settings the specification allows but the ranks cannot meet: a
        ``T_RFC`` of 4,095 tCK and a tREFI of 4,092 tCK, committed while a
-       rank owes refreshes. Traffic cannot do it. The read-return path holds
+       rank owes refreshes, with ``COMMIT_WAIT`` at 3,000 memory cycles so
+       that a test runs in minutes. Traffic cannot do it. The read-return path holds
        all 128 tags, so withholding response credits or ``tx_ready_i`` does
        not keep a read in its rank's queue, and a write request leaves the
        decoder only with its data. In ``retire_writes_below_low_mark`` four

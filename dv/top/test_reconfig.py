@@ -859,6 +859,23 @@ async def retire_and_return(dut):
     assert load.sent > 1000
 
 
+async def return_to_service(tb, sc, rank, label):
+    """Commit the rank's return while traffic may reach it. The requests sent before the
+    window opens expect status 5, so the COMMIT write waits for their answers."""
+    model = tb.host.model
+    bit = 2 * sc + rank
+    window = model.open_window(bit, outstanding=False)
+    fixed = [rid for rid, expected in model.in_flight.items()
+             if expected.window is None and expected.address is not None and tb.rank_bit(expected.address) == bit]
+    await answered_within(tb, fixed, 4000, f"{label}: requests to the retired rank")
+    await tb.reg_write(REG_RETIRE, model.retire_mask & ~(1 << bit))
+    since = tb.tck()
+    _, cycles = await timed_commit(tb, GROUP_RETIRE, label=label)
+    model.close_window(bit, retired=False)
+    check_exit(tb, sc, rank, since, label)
+    return window, since, cycles
+
+
 async def send_to_rank(tb, pairs, reads, sent, gap=4):
     """A write and a read of one block in a write-class packet, and a read of another block
     in the read class, over and over. The two classes use their own blocks."""
@@ -903,24 +920,15 @@ async def return_under_traffic(dut):
     await wait_self_refresh(tb, sc, rank, 6000, "retire")
     await ClockCycles(dut.clk_link_i, 500)
 
-    # the requests still in flight expect status 5, so the COMMIT write waits for them
-    window = model.open_window(bit, outstanding=False)
-    fixed = [rid for rid, expected in model.in_flight.items()
-             if expected.address is not None and tb.rank_bit(expected.address) == bit]
-    await answered_within(tb, fixed, 4000, "requests to the retired rank")
     answers_before = len(model.retired_answers)
     sent = []
     sender = cocotb.start_soon(send_to_rank(tb, pairs, reads, sent))
     await ClockCycles(dut.clk_link_i, 40)
-    await tb.reg_write(REG_RETIRE, model.retire_mask & ~(1 << bit))
-    since = tb.tck()
-    await timed_commit(tb, GROUP_RETIRE, label="return under traffic")
+    window, _, _ = await return_to_service(tb, sc, rank, "return under traffic")
     written_at = tb.commit_start
     done_at = tb.mem_cycle
-    model.close_window(bit, retired=False)
     await ClockCycles(dut.clk_link_i, 200)
     sender.cancel()
-    check_exit(tb, sc, rank, since, "return under traffic")
     await finish_load(tb, load)
 
     # the data of every write that executed, and of none that did not
@@ -945,7 +953,8 @@ async def return_under_traffic(dut):
 
 RESULT_TIMED_OUT = 3
 INT_COMMIT_TIMEOUT = 1 << 9
-RANK_WAIT_LIMIT = 65536
+REG_COMMIT_WAIT = 0x01C
+COMMIT_WAIT_RESET = 65536
 
 
 @cocotb.test()
@@ -973,14 +982,14 @@ async def retire_writes_below_low_mark(dut):
     await tb.reg_write(REG_INT_STATUS, INT_COMMIT_DONE | INT_COMMIT_TIMEOUT)
     start = await tb.commit_write(GROUP_RETIRE)
     result = None
-    while tb.mem_cycle - start < RANK_WAIT_LIMIT + 4000:
+    while tb.mem_cycle - start < COMMIT_WAIT_RESET + 4000:
         busy, result = await apb_status(tb)
         if not busy:
             break
         await ClockCycles(dut.pclk_i, 200)
     else:
         await load.stop()
-        raise TestFailure(f"retirement not answered {RANK_WAIT_LIMIT + 4000} memory cycles after its COMMIT write")
+        raise TestFailure(f"retirement not answered {COMMIT_WAIT_RESET + 4000} memory cycles after its COMMIT write")
     cycles = tb.mem_cycle - start
     model.close_window(bit, retired=True)
     status = await tb.reg_read(REG_INT_STATUS)
@@ -993,7 +1002,7 @@ async def retire_writes_below_low_mark(dut):
         if drained < 4:
             tb.fail(f"the rank entered self-refresh with {4 - drained} writes not issued")
     elif result == RESULT_TIMED_OUT:
-        if cycles < RANK_WAIT_LIMIT:
+        if cycles < COMMIT_WAIT_RESET:
             tb.fail(f"the retirement timed out {cycles} memory cycles after its COMMIT write")
         if status & (INT_COMMIT_DONE | INT_COMMIT_TIMEOUT) != INT_COMMIT_DONE | INT_COMMIT_TIMEOUT:
             tb.fail(f"INT_STATUS {status:#x} after a time-out, expected COMMIT_DONE and COMMIT_TIMEOUT")
@@ -1020,6 +1029,8 @@ STUCK_POSTPONE = 15
 # debt of each rank of sub-channel 0 before the commit, so that it cannot reach 0 in the wait
 STUCK_DEBT = 4
 GROUP_LINK = 1 << 7
+# COMMIT_WAIT of the time-out tests, in memory cycles
+TIMEOUT_WAIT = 3000
 
 
 async def wait_debt(tb, sc, debt, limit_cycles):
@@ -1039,8 +1050,12 @@ async def wait_debt(tb, sc, debt, limit_cycles):
 async def stuck_bench(dut, sc):
     tb, rng, load = await start_bench(dut, 1 / 3, ref_trefi=STUCK_TREFI,
                                       ref_ctrl=ref_ctrl(False, STUCK_POSTPONE, 0),
-                                      watchdog_link_cycles=260000)
+                                      watchdog_link_cycles=100000)
     await tb.reg_write(REG_INT_ENABLE, INT_COMMIT_DONE | INT_COMMIT_TIMEOUT)
+    await tb.reg_write(REG_COMMIT_WAIT, TIMEOUT_WAIT)
+    limit = await tb.reg_read(REG_COMMIT_WAIT)
+    if limit != TIMEOUT_WAIT:
+        tb.fail(f"COMMIT_WAIT reads {limit} after a write of {TIMEOUT_WAIT}")
     await write_timing_set(tb, REG_TIMING_B, TIMING_SLOW_REFRESH)
     await tb.reg_write(REG_TIMING_SELECT, 1)
     debts = await wait_debt(tb, sc, STUCK_DEBT, 12 * STUCK_TREFI // TCK_PER_MEM)
@@ -1049,8 +1064,9 @@ async def stuck_bench(dut, sc):
 
 
 async def commit_until_timeout(tb, groups, sc, label):
-    """A commit that swaps sub-channel sc to TIMING_SLOW_REFRESH and then waits on its ranks.
-    Checks the time-out outcome and returns the memory cycle of the answer."""
+    """A commit that swaps sub-channel sc to TIMING_SLOW_REFRESH and then waits on its ranks
+    until COMMIT_WAIT runs out. Checks the time-out outcome and returns the memory cycle of
+    the answer."""
     dut = tb.dut
     device = tb.devices[sc]
     window = window_cycles(TIMING_RESET, TIMING_SLOW_REFRESH)
@@ -1058,9 +1074,16 @@ async def commit_until_timeout(tb, groups, sc, label):
     rises = len(tb.irq_rises)
     start = await tb.commit_write(groups, 1 << sc)
     device.declare_swap(TIMING_SLOW_REFRESH, *swap_range(start))
+
+    # the limit is taken at the COMMIT write and cannot change under a busy commit
+    await tb.reg_write(REG_COMMIT_WAIT, 2 * TIMEOUT_WAIT, error=True)
+    limit = await tb.reg_read(REG_COMMIT_WAIT)
+    if limit != TIMEOUT_WAIT:
+        tb.fail(f"{label}: COMMIT_WAIT reads {limit} after a write while the commit was busy")
+
     lowest = [None, None]
     result = None
-    while tb.mem_cycle - start < SWAP_LATEST + window + RANK_WAIT_LIMIT + 2000:
+    while tb.mem_cycle - start < SWAP_LATEST + window + TIMEOUT_WAIT + 2000:
         for rank in range(2):
             debt = device.refresh_debt(rank, tb.tck())
             if debt is not None and tb.mem_cycle - start > SWAP_LATEST + window:
@@ -1068,9 +1091,9 @@ async def commit_until_timeout(tb, groups, sc, label):
         busy, result = await apb_status(tb)
         if not busy:
             break
-        await ClockCycles(dut.pclk_i, 100)
+        await ClockCycles(dut.pclk_i, 20)
     else:
-        raise TestFailure(f"{label}: COMMIT_BUSY still high {RANK_WAIT_LIMIT + 2000 + window} memory "
+        raise TestFailure(f"{label}: COMMIT_BUSY still high {TIMEOUT_WAIT + 2000 + window} memory "
                           f"cycles after the COMMIT write")
     device.bound_swap(tb.tck())
     answer = tb.irq_rises[rises] if len(tb.irq_rises) > rises else None
@@ -1089,8 +1112,8 @@ async def commit_until_timeout(tb, groups, sc, label):
         tb.fail(f"{label}: irq_o did not rise for the answer")
     else:
         # the waiting step is applied in the cycle after the window has closed
-        earliest = start + SWAP_EARLIEST + window + RANK_WAIT_LIMIT
-        latest = start + SWAP_LATEST + window + 2 + RANK_WAIT_LIMIT + 4 * REG_CYCLE_MEM
+        earliest = start + SWAP_EARLIEST + window + TIMEOUT_WAIT
+        latest = start + SWAP_LATEST + window + 2 + TIMEOUT_WAIT + 4 * REG_CYCLE_MEM
         if not earliest <= answer <= latest:
             tb.fail(f"{label}: answered {answer - start} memory cycles after the COMMIT write, expected "
                     f"{earliest - start} to {latest - start}")
@@ -1235,12 +1258,19 @@ async def commit_timeout_retire(dut):
     host.send_requests(1, probe)
     await answered_within(tb, [request.rid for request in probe], 8000, "requests to the retired rank")
     await ClockCycles(dut.clk_link_i, 2000)
-    await finish_load(tb, load)
     asleep = [command[:3] for command in commands_since(tb, sc, sleep_tck) if command[2] == rank]
     if asleep:
         tb.fail(f"commands to the retired rank in self-refresh: {asleep[:6]}")
+
+    # a return whose wait ends within COMMIT_WAIT is answered applied
+    _, _, cycles = await return_to_service(tb, sc, rank, "return within COMMIT_WAIT")
+    if cycles >= TIMEOUT_WAIT:
+        tb.fail(f"the return took {cycles} memory cycles, not within COMMIT_WAIT {TIMEOUT_WAIT}")
+    await ClockCycles(dut.clk_link_i, 1000)
+    await finish_load(tb, load)
     tb.log.info("retired rank in self-refresh %d memory cycles after the commit of set A, answer at "
-                "memory cycle %d, %d requests", waited, answer, load.sent)
+                "memory cycle %d, return answered after %d memory cycles, %d requests", waited, answer,
+                cycles, load.sent)
     tb.finish()
 
 
@@ -1500,14 +1530,19 @@ async def commit_timeout_register_reset(dut):
     await tb.reg_write(REG_INT_STATUS, INT_COMMIT_DONE | INT_COMMIT_TIMEOUT)
     start = await tb.commit_write(GROUP_TIMING | GROUP_REFRESH, 1 << sc)
     device.declare_swap(TIMING_SLOW_REFRESH, *swap_range(start))
-    while tb.mem_cycle < start + window + RANK_WAIT_LIMIT // 2:
-        await ClockCycles(dut.clk_mem_i, 256)
+    while tb.mem_cycle < start + window + TIMEOUT_WAIT // 2:
+        await ClockCycles(dut.clk_mem_i, 64)
     device.bound_swap(tb.tck())
     await tb.register_reset()
 
+    # COMMIT_WAIT is back at its reset value, while the commit keeps the limit it started with
     busy, result = await apb_status(tb)
     if not busy:
         tb.fail(f"COMMIT_BUSY low after a register reset in the wait of a commit (COMMIT_RESULT {result})")
+    limit = await tb.reg_read(REG_COMMIT_WAIT)
+    if limit != COMMIT_WAIT_RESET:
+        tb.fail(f"COMMIT_WAIT reads {limit} after a register reset, reset value {COMMIT_WAIT_RESET}")
+    await tb.reg_write(REG_COMMIT_WAIT, TIMEOUT_WAIT, error=True)
     await tb.reg_write(REG_WATERMARK, 6 | 20 << 8)
     watermark = await tb.reg_read(REG_WATERMARK)
     if watermark != 6 | 20 << 8:
@@ -1517,16 +1552,19 @@ async def commit_timeout_register_reset(dut):
         busy, result = await apb_status(tb)
         if not busy:
             break
-        if tb.mem_cycle - start > SWAP_LATEST + window + RANK_WAIT_LIMIT + 2000:
+        if tb.mem_cycle - start > SWAP_LATEST + window + COMMIT_WAIT_RESET + 2000:
             raise TestFailure("COMMIT_BUSY still high long after the commit should have timed out")
-        await ClockCycles(dut.pclk_i, 50)
+        await ClockCycles(dut.pclk_i, 2)
     cycles = tb.mem_cycle - start
     tb.log.info("answer after the register reset: COMMIT_RESULT %d, %d memory cycles after the COMMIT write",
                 result, cycles)
     if result != RESULT_TIMED_OUT:
         tb.fail(f"COMMIT_RESULT {result} after a register reset in the wait, expected 3")
-    if cycles < SWAP_EARLIEST + window + RANK_WAIT_LIMIT:
-        tb.fail(f"the commit was answered {cycles} memory cycles after its write, before it could time out")
+    # the answer is seen by a STATUS read that starts up to six register cycles after it
+    latest = SWAP_LATEST + window + 2 + TIMEOUT_WAIT + 4 * REG_CYCLE_MEM + 6 * REG_CYCLE_MEM
+    if not SWAP_EARLIEST + window + TIMEOUT_WAIT <= cycles <= latest:
+        tb.fail(f"the commit was answered {cycles} memory cycles after its write, expected "
+                f"{SWAP_EARLIEST + window + TIMEOUT_WAIT} to {latest} from the COMMIT_WAIT it started with")
 
     # the shadows are back at set A, so a commit of group 0 lets the ranks change rate
     await tb.reg_write(REG_INT_ENABLE, INT_COMMIT_DONE)
