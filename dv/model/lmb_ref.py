@@ -70,8 +70,10 @@ class Expected:
     sent_tck: int = None
     # order of admission, counted over all requests
     position: int = 0
-    # RankWindow while the request may get status 5 or be served
+    # RankWindow while the request may get status 5 or be served, and once answered, whether
+    # it got status 5
     window: object = None
+    got_retired: bool = None
     # a read: (sector index, write) for each sector last written by a write whose outcome
     # was open when the read was sent
     sources: tuple = ()
@@ -391,6 +393,7 @@ class ReferenceModel:
         # a request whose rank was being retired or returned: status 5 means not executed
         if expected.window is not None:
             retired = response["kind"] == RESP_ERROR and response["status"] == STATUS_RETIRED
+            expected.got_retired = retired
             errors += expected.window.answer(expected, retired)
             if retired:
                 self.retired_answers.append(rid)

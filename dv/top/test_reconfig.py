@@ -886,13 +886,12 @@ async def send_to_rank(tb, pairs, reads, sent, gap=4):
         if not host.blocked(2, unit // 8, 1):
             packet = [Request(1, host.allocate_rid(), 64, unit, tb.random_data(64)),
                       Request(0, host.allocate_rid(), 64, unit)]
-            host.send_requests(2, packet)
-            sent += [(tb.mem_cycle, request.rid) for request in packet]
+            for outcome in host.send_requests(2, packet):
+                sent += [(tb.mem_cycle, expected) for expected in outcome.responses]
         unit = reads[turn % len(reads)]
         if not host.blocked(1, unit // 8, 0):
-            request = Request(0, host.allocate_rid(), 64, unit)
-            host.send_requests(1, [request])
-            sent.append((tb.mem_cycle, request.rid))
+            for outcome in host.send_requests(1, [Request(0, host.allocate_rid(), 64, unit)]):
+                sent += [(tb.mem_cycle, expected) for expected in outcome.responses]
         turn += 1
         await ClockCycles(tb.dut.clk_link_i, gap)
 
@@ -920,7 +919,6 @@ async def return_under_traffic(dut):
     await wait_self_refresh(tb, sc, rank, 6000, "retire")
     await ClockCycles(dut.clk_link_i, 500)
 
-    answers_before = len(model.retired_answers)
     sent = []
     sender = cocotb.start_soon(send_to_rank(tb, pairs, reads, sent))
     await ClockCycles(dut.clk_link_i, 40)
@@ -936,13 +934,12 @@ async def return_under_traffic(dut):
     host.send_requests(1, probe)
     await answered_within(tb, [request.rid for request in probe], 4000, "reads after the return")
 
-    retired = set(model.retired_answers[answers_before:])
-    after_write = [rid for cycle, rid in sent if written_at < cycle < done_at]
-    turned_away = sum(1 for rid in after_write if rid in retired)
-    served = sum(1 for cycle, rid in sent if cycle < done_at and rid not in retired)
+    in_window = [(cycle, expected) for cycle, expected in sent if expected.window is window]
+    turned_away = sum(1 for cycle, expected in in_window if cycle > written_at and expected.got_retired)
+    served = sum(1 for cycle, expected in in_window if cycle < done_at and expected.got_retired is False)
     tb.log.info("return under traffic: %d requests to the rank in the window, %d sent after the COMMIT "
                 "write got status 5, %d sent before the answer was seen were served, window counts %s",
-                sum(1 for cycle, _ in sent if cycle < done_at), turned_away, served, window.counts)
+                len(in_window), turned_away, served, window.counts)
     tb.finish()
     # the rank stays out of service for T_XS after its SRX, and the answer follows the exit refresh
     assert turned_away > 0, "no request sent after the COMMIT write got status 5"
