@@ -865,9 +865,10 @@ async def return_to_service(tb, sc, rank, label):
     model = tb.host.model
     bit = 2 * sc + rank
     window = model.open_window(bit, outstanding=False)
-    fixed = [rid for rid, expected in model.in_flight.items()
-             if expected.window is None and expected.address is not None and tb.rank_bit(expected.address) == bit]
-    await answered_within(tb, fixed, 4000, f"{label}: requests to the retired rank")
+    earlier = [rid for rid, expected in model.in_flight.items()
+               if expected.window is not window and expected.address is not None
+               and tb.rank_bit(expected.address) == bit]
+    await answered_within(tb, earlier, 4000, f"{label}: requests to the retired rank")
     await tb.reg_write(REG_RETIRE, model.retire_mask & ~(1 << bit))
     since = tb.tck()
     _, cycles = await timed_commit(tb, GROUP_RETIRE, label=label)

@@ -268,9 +268,11 @@ def random_power(rng):
             "zq_interval": rng.randint(1, 4)}
 
 
-def fixed_in_flight(tb, bit):
+def earlier_in_flight(tb, bit):
+    """Requests to the rank in flight that were sent before its window opened."""
+    window = tb.host.model.windows.get(bit)
     return [rid for rid, expected in tb.host.model.in_flight.items()
-            if expected.window is None and expected.address is not None and expected.address < BLOCKS * 8
+            if expected.window is not window and expected.address is not None and expected.address < BLOCKS * 8
             and tb.rank_bit(expected.address) == bit]
 
 
@@ -282,10 +284,10 @@ async def open_windows(tb, state, bits, label, limit=8000):
         state.windows.append(tb.host.model.open_window(bit, outstanding=False))
     start = tb.link_cycle
     for bit in bits:
-        while fixed_in_flight(tb, bit):
+        while earlier_in_flight(tb, bit):
             if tb.link_cycle - start > limit:
                 raise TestFailure(f"{label}: requests to rank bit {bit} unanswered after {limit} link cycles, "
-                                  f"IDs {fixed_in_flight(tb, bit)[:8]}")
+                                  f"IDs {earlier_in_flight(tb, bit)[:8]}")
             await ClockCycles(tb.dut.clk_link_i, 16)
 
 
