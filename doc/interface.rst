@@ -949,9 +949,9 @@ that clears the bit completes once the exit refresh has issued.
 While a return to service is being committed, a request to the rank has one
 of two outcomes. It is either answered with status 5 and not executed, so a
 write answered that way leaves the memory as it was, or it is served as
-usual. Which one depends only on the cycle in which admission takes it:
-status 5 up to the cycle of the exit refresh, served after it. Admission takes
-the requests of one class in order, so the requests of one class to the rank
+usual. Which one depends only on the cycle in which admission takes it. A
+request taken up to the cycle of the exit refresh gets status 5, and one taken
+after it is served. Admission takes the requests of one class in order, so the requests of one class to the rank
 get a run of status 5 followed by a run of served ones, and a request sent
 after one that was served in its class is served too. A request that the host
 sends after it has seen the commit answered (``COMMIT_DONE`` or
