@@ -442,12 +442,21 @@ power-down must also keep ``T_CPDED`` after the PDE.
      - The rate commit of ``commit_timeout_rate`` without groups 2 and 4,
        with a register reset halfway through its 3,000-cycle wait. After the
        reset ``COMMIT_WAIT`` must read its reset value of 65,536, and until
-       the answer ``COMMIT_BUSY`` must read 1, a ``COMMIT`` write and a
-       ``COMMIT_WAIT`` write must get PSLVERR and a shadow write must be
-       taken. The answer must read 3 at the time-out of the limit the commit
-       started with, from 7 + W + 3,000 to 25 + W + 3,002 memory cycles and
-       ten register cycles after the ``COMMIT`` write. A commit of set A must
-       then let both ranks reach the 2x mode.
+       the answer ``COMMIT_BUSY`` must read 1, a ``COMMIT`` write must get
+       PSLVERR and a shadow write must be taken. The answer must read 3 at
+       the time-out of the limit the commit started with, from
+       7 + W + 3,000 to 25 + W + 3,002 memory cycles and ten register cycles
+       after the ``COMMIT`` write. A commit of set A must then let both ranks
+       reach the 2x mode.
+     -
+   * - ``commit_wait_register_reset``
+     - A commit of set A with ``T_RFC1`` and ``T_RFC2`` at 4,095 tCK, whose
+       window is open for 1,026 memory cycles, and a register reset halfway
+       through it under the random-read load. While ``COMMIT_BUSY`` still
+       reads 1, ``COMMIT_WAIT`` must read 65,536, and a write to it must get
+       PSLVERR and leave it at 65,536, as for any write to it between a
+       ``COMMIT`` write and its answer. The commit must be answered 1. It is
+       an expected failure, because the block takes the write.
      -
    * - ``commit_every_group``
      - Under the 2:1 mix, one commit of all eight groups on both

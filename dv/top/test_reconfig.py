@@ -1540,7 +1540,6 @@ async def commit_timeout_register_reset(dut):
     limit = await tb.reg_read(REG_COMMIT_WAIT)
     if limit != COMMIT_WAIT_RESET:
         tb.fail(f"COMMIT_WAIT reads {limit} after a register reset, reset value {COMMIT_WAIT_RESET}")
-    await tb.reg_write(REG_COMMIT_WAIT, TIMEOUT_WAIT, error=True)
     await tb.reg_write(REG_WATERMARK, 6 | 20 << 8)
     watermark = await tb.reg_read(REG_WATERMARK)
     if watermark != 6 | 20 << 8:
@@ -1577,6 +1576,51 @@ async def commit_timeout_register_reset(dut):
     tb.log.info("sc0 ranks in the 2x mode %d memory cycles after the commit of set A, %d requests", waited,
                 load.sent)
     tb.finish()
+
+
+@cocotb.test()
+async def commit_wait_register_reset(dut):
+    """A register reset while a commit of a long timing window is being applied. Until its
+    answer arrives COMMIT_BUSY reads 1, COMMIT_WAIT reads its reset value, and a write to
+    COMMIT_WAIT must get PSLVERR and leave it there, as between any COMMIT write and its
+    answer. The commit is then answered 1."""
+    tb, rng, load = await start_bench(dut, 0.0)
+    await write_timing_set(tb, REG_TIMING_B, TIMING_SLOW_REFRESH)
+    await tb.reg_write(REG_TIMING_SELECT, 1)
+    start = await tb.commit_write(GROUP_TIMING)
+    for device in tb.devices:
+        device.declare_swap(TIMING_SLOW_REFRESH, *swap_range(start))
+    window = window_cycles(TIMING_RESET, TIMING_SLOW_REFRESH)
+    while tb.mem_cycle < start + window // 2:
+        await ClockCycles(dut.clk_mem_i, 16)
+    await tb.register_reset()
+
+    busy, _ = await apb_status(tb)
+    limit = await tb.reg_read(REG_COMMIT_WAIT)
+    await tb.reg_write(REG_COMMIT_WAIT, TIMEOUT_WAIT, error=True)
+    after = await tb.reg_read(REG_COMMIT_WAIT)
+    still_busy, _ = await apb_status(tb)
+    while True:
+        busy_now, result = await apb_status(tb)
+        if not busy_now:
+            break
+        if tb.mem_cycle - start > SWAP_LATEST + window + 2000:
+            raise TestFailure("COMMIT_BUSY still high long after the window should have closed")
+        await ClockCycles(dut.pclk_i, 10)
+    for device in tb.devices:
+        device.bound_swap(tb.tck())
+    tb.log.info("register reset in the window: COMMIT_BUSY %d, COMMIT_WAIT %d and %d after a write, "
+                "COMMIT_RESULT %d", busy, limit, after, result)
+
+    # back to set A, which the shadows hold again after the reset
+    await tb.reg_write(REG_INT_ENABLE, INT_COMMIT_DONE)
+    await timed_commit(tb, GROUP_TIMING, swap_to=TIMING_RESET, label="set A")
+    await finish_load(tb, load)
+    tb.finish()
+    assert busy and still_busy, "COMMIT_BUSY low after a register reset under a commit"
+    assert limit == COMMIT_WAIT_RESET, f"COMMIT_WAIT reads {limit} after a register reset"
+    assert after == COMMIT_WAIT_RESET, f"COMMIT_WAIT reads {after} after a write while COMMIT_BUSY read 1"
+    assert result == RESULT_APPLIED, f"COMMIT_RESULT {result} for a commit taken before the register reset"
 
 
 @cocotb.test()
@@ -1990,9 +2034,14 @@ RECONFIG_TESTS = ["swap_read_load", "swap_mix_load", "commit_latency", "refresh_
                   "link_reset_after_commits", "power_settings_load", "retire_writes_below_low_mark",
                   "refresh_bank_mode_load", "commit_timeout_rate", "commit_timeout_retire",
                   "commit_timeout_register_reset", "commit_every_group", "commit_link_reset",
-                  "commit_register_reset_in_access", "return_under_traffic"]
+                  "commit_register_reset_in_access", "return_under_traffic", "commit_wait_register_reset"]
 
-KNOWN = {}
+KNOWN = {
+    "commit_wait_register_reset": "after a register reset under a busy commit a COMMIT_WAIT write completes "
+                                  "without PSLVERR and is taken, while the specification's Commits table "
+                                  "asks for PSLVERR between a COMMIT write and its answer and its register "
+                                  "reset text lets only shadow writes through",
+}
 
 
 def cases():
