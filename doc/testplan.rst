@@ -351,6 +351,7 @@ power-down must also keep ``T_CPDED`` after the PDE.
        to same-bank refresh must carry REFsb, and those after the commit back
        must carry REFab and no REFsb. The device model checks tRFCsb, tRRD_SB
        and the precharge rules of every REFsb.
+     -
    * - ``power_settings_load``
      - Under the 2:1 mix with two ranks left idle in turn, a commit of group
        1 turns on power-down (idle 32 cycles), self-refresh (idle 600 cycles)
