@@ -8,9 +8,9 @@ import pytest
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 from lmb_ddr5 import REF_MODE_BIT, REF_MODE_MR, REFAB, REFSB, TIMING_NAMES, TIMING_RESET
-from lmb_format import KIND_WRITE, RESP_ERROR, STATUS_OK, STATUS_RETIRED
+from lmb_format import KIND_WRITE
 from lmb_link_host import Request
-from lmb_ref import SECTOR_BYTES, ReferenceModel
+from lmb_ref import SECTOR_BYTES
 from lmb_tb import (APB_PERIOD_PS, COMMIT_GO, MaintTestbench, INIT_MPC, INIT_MRW, INIT_RESET, INIT_WAIT,
                     INT_COMMIT_DONE, REG_COMMIT, REG_DEST_ID, REG_INT_ENABLE, REG_INT_STATUS,
                     REG_LINK_REPLAY_TIMEOUT, REG_PAGE_POLICY, REG_QOS_MAP, REG_REF_CTRL, REG_RETIRE, REG_STATUS,
@@ -66,59 +66,10 @@ def reconfig_seeds():
     return values
 
 
-# Reference model with a retirement in flight
-
-class ReconfigModel(ReferenceModel):
-    """While a retirement or a return to service is being committed, a request to that rank
-    may be served or answered with status 5. The model expects it served and also takes the
-    error, after which the write's sectors are no longer known."""
-
-    def __init__(self, *args, **kwargs):
-        super().__init__(*args, **kwargs)
-        self.undecided_mask = 0
-        self.retired_answers = []
-
-    def open_window(self, bit, outstanding=True):
-        """From now on a request to the rank may get status 5. With outstanding set, so may
-        every request to it that is still in flight, because the host cannot tell whether it
-        has been admitted."""
-        self.undecided_mask |= 1 << bit
-        if outstanding:
-            for expected in self.in_flight.values():
-                if expected.address is not None and expected.status == STATUS_OK \
-                        and self.rank_of(expected.address)[1] == bit:
-                    expected.either_retired = True
-
-    def admit(self, outcome, expected):
-        if self.undecided_mask and expected.address is not None and expected.status == STATUS_OK:
-            _, bit = self.rank_of(expected.address)
-            if self.undecided_mask >> bit & 1:
-                expected.either_retired = True
-        return super().admit(outcome, expected)
-
-    def check_response(self, response, data):
-        rid = response["rid"]
-        expected = self.in_flight.get(rid)
-        if (expected is not None and getattr(expected, "either_retired", False)
-                and response["kind"] == RESP_ERROR and response["status"] == STATUS_RETIRED):
-            del self.in_flight[rid]
-            self.retired_answers.append(rid)
-            if expected.op == 1:
-                sectors = expected.size_field + 1
-                self.unknown_sectors.update(range(expected.address, expected.address + sectors))
-            if response["size_field"] != expected.size_field:
-                return [f"ID {rid}: size field {response['size_field']}, expected {expected.size_field}"]
-            return []
-        return super().check_response(response, data)
-
-
 class ReconfigBench(Testbench):
     def __init__(self, dut, settings):
         settings.record_commands = True
         super().__init__(dut, settings)
-        s = self.settings
-        self.host.model = ReconfigModel(dest_id=s.dest_id, address_map=s.map,
-                                        pattern_seed=self.pattern_seed)
         self.commit_cycles = []
         # (memory cycle of the COMMIT write, old set, new set) of every timing swap
         self.swap_log = []
@@ -743,15 +694,13 @@ def check_stored_writes(tb, writes, label):
 async def retire(tb, load, sc, rank, label, retired=True, outstanding=True):
     """Commit RETIRE with the rank's bit set or cleared while traffic may reach it."""
     model = tb.host.model
-    bit = 1 << (2 * sc + rank)
-    mask = (model.retire_mask | bit) if retired else (model.retire_mask & ~bit)
-    model.retire_mask &= ~bit
-    model.open_window(2 * sc + rank, outstanding)
+    bit = 2 * sc + rank
+    mask = (model.retire_mask | 1 << bit) if retired else (model.retire_mask & ~(1 << bit))
+    model.open_window(bit, outstanding)
     await tb.reg_write(REG_RETIRE, mask)
     since = tb.tck()
     result, cycles = await timed_commit(tb, GROUP_RETIRE, label=label)
-    model.undecided_mask &= ~bit
-    model.retire_mask = mask
+    model.close_window(bit, retired)
     return since, cycles
 
 
@@ -910,11 +859,100 @@ async def retire_and_return(dut):
     assert load.sent > 1000
 
 
+async def return_to_service(tb, sc, rank, label):
+    """Commit the rank's return while traffic may reach it. The requests sent before the
+    window opens expect status 5, so the COMMIT write waits for their answers."""
+    model = tb.host.model
+    bit = 2 * sc + rank
+    window = model.open_window(bit, outstanding=False)
+    earlier = [rid for rid, expected in model.in_flight.items()
+               if expected.window is not window and expected.address is not None
+               and tb.rank_bit(expected.address) == bit]
+    await answered_within(tb, earlier, 4000, f"{label}: requests to the retired rank")
+    await tb.reg_write(REG_RETIRE, model.retire_mask & ~(1 << bit))
+    since = tb.tck()
+    _, cycles = await timed_commit(tb, GROUP_RETIRE, label=label)
+    model.close_window(bit, retired=False)
+    check_exit(tb, sc, rank, since, label)
+    return window, since, cycles
+
+
+async def send_to_rank(tb, pairs, reads, sent, gap=4):
+    """A write and a read of one block in a write-class packet, and a read of another block
+    in the read class, over and over. The two classes use their own blocks."""
+    host = tb.host
+    turn = 0
+    while True:
+        unit = pairs[turn % len(pairs)]
+        if not host.blocked(2, unit // 8, 1):
+            packet = [Request(1, host.allocate_rid(), 64, unit, tb.random_data(64)),
+                      Request(0, host.allocate_rid(), 64, unit)]
+            for outcome in host.send_requests(2, packet):
+                sent += [(tb.mem_cycle, expected) for expected in outcome.responses]
+        unit = reads[turn % len(reads)]
+        if not host.blocked(1, unit // 8, 0):
+            for outcome in host.send_requests(1, [Request(0, host.allocate_rid(), 64, unit)]):
+                sent += [(tb.mem_cycle, expected) for expected in outcome.responses]
+        turn += 1
+        await ClockCycles(tb.dut.clk_link_i, gap)
+
+
+@cocotb.test()
+async def return_under_traffic(dut):
+    """A retired rank is returned to service while both classes keep sending to it. Each of
+    these requests may get status 5 or be served, status 5 only ahead of the served ones of
+    its class, and a write answered with status 5 must leave the block as it was. A request
+    sent after the commit was seen answered must be served."""
+    sc, rank = 1, 0
+    bit = 2 * sc + rank
+    tb, rng, load = await start_bench(dut, 1 / 3)
+    load.outstanding = 48
+    host = tb.host
+    model = host.model
+
+    # blocks of the rank with known data, written before it is retired
+    units = sorted({rank_unit(rng, sc, rank) & ~7 for _ in range(16)})
+    pairs, reads = units[:8], units[8:]
+    written = [Request(1, host.allocate_rid(), 64, unit, tb.random_data(64)) for unit in units]
+    host.send_requests(2, written)
+    await answered_within(tb, [request.rid for request in written], 4000, "writes before the retirement")
+    await retire(tb, load, sc, rank, "retire")
+    await wait_self_refresh(tb, sc, rank, 6000, "retire")
+    await ClockCycles(dut.clk_link_i, 500)
+
+    sent = []
+    sender = cocotb.start_soon(send_to_rank(tb, pairs, reads, sent))
+    await ClockCycles(dut.clk_link_i, 40)
+    window, _, _ = await return_to_service(tb, sc, rank, "return under traffic")
+    written_at = tb.commit_start
+    done_at = tb.mem_cycle
+    await ClockCycles(dut.clk_link_i, 200)
+    sender.cancel()
+    await finish_load(tb, load)
+
+    # the data of every write that executed, and of none that did not
+    probe = [Request(0, host.allocate_rid(), 64, unit) for unit in units]
+    host.send_requests(1, probe)
+    await answered_within(tb, [request.rid for request in probe], 4000, "reads after the return")
+
+    in_window = [(cycle, expected) for cycle, expected in sent if expected.window is window]
+    turned_away = sum(1 for cycle, expected in in_window if cycle > written_at and expected.got_retired)
+    served = sum(1 for cycle, expected in in_window if cycle < done_at and expected.got_retired is False)
+    tb.log.info("return under traffic: %d requests to the rank in the window, %d sent after the COMMIT "
+                "write got status 5, %d sent before the answer was seen were served, window counts %s",
+                len(in_window), turned_away, served, window.counts)
+    tb.finish()
+    # the rank stays out of service for T_XS after its SRX, and the answer follows the exit refresh
+    assert turned_away > 0, "no request sent after the COMMIT write got status 5"
+    assert served > 0, "no request sent before COMMIT_DONE was seen was served"
+
+
 # Retirement with writes below the low water mark
 
 RESULT_TIMED_OUT = 3
 INT_COMMIT_TIMEOUT = 1 << 9
-RANK_WAIT_LIMIT = 65536
+REG_COMMIT_WAIT = 0x01C
+COMMIT_WAIT_RESET = 65536
 
 
 @cocotb.test()
@@ -942,17 +980,16 @@ async def retire_writes_below_low_mark(dut):
     await tb.reg_write(REG_INT_STATUS, INT_COMMIT_DONE | INT_COMMIT_TIMEOUT)
     start = await tb.commit_write(GROUP_RETIRE)
     result = None
-    while tb.mem_cycle - start < RANK_WAIT_LIMIT + 4000:
+    while tb.mem_cycle - start < COMMIT_WAIT_RESET + 4000:
         busy, result = await apb_status(tb)
         if not busy:
             break
         await ClockCycles(dut.pclk_i, 200)
     else:
         await load.stop()
-        raise TestFailure(f"retirement not answered {RANK_WAIT_LIMIT + 4000} memory cycles after its COMMIT write")
+        raise TestFailure(f"retirement not answered {COMMIT_WAIT_RESET + 4000} memory cycles after its COMMIT write")
     cycles = tb.mem_cycle - start
-    model.undecided_mask &= ~(1 << bit)
-    model.retire_mask = 1 << bit
+    model.close_window(bit, retired=True)
     status = await tb.reg_read(REG_INT_STATUS)
     drained = sum(1 for _, name, r, _, _ in device.commands if name == "WR" and r == rank)
     tb.log.info("retirement with writes below the low mark: COMMIT_RESULT %d after %d memory cycles, "
@@ -963,7 +1000,7 @@ async def retire_writes_below_low_mark(dut):
         if drained < 4:
             tb.fail(f"the rank entered self-refresh with {4 - drained} writes not issued")
     elif result == RESULT_TIMED_OUT:
-        if cycles < RANK_WAIT_LIMIT:
+        if cycles < COMMIT_WAIT_RESET:
             tb.fail(f"the retirement timed out {cycles} memory cycles after its COMMIT write")
         if status & (INT_COMMIT_DONE | INT_COMMIT_TIMEOUT) != INT_COMMIT_DONE | INT_COMMIT_TIMEOUT:
             tb.fail(f"INT_STATUS {status:#x} after a time-out, expected COMMIT_DONE and COMMIT_TIMEOUT")
@@ -990,6 +1027,8 @@ STUCK_POSTPONE = 15
 # debt of each rank of sub-channel 0 before the commit, so that it cannot reach 0 in the wait
 STUCK_DEBT = 4
 GROUP_LINK = 1 << 7
+# COMMIT_WAIT of the time-out tests, in memory cycles
+TIMEOUT_WAIT = 3000
 
 
 async def wait_debt(tb, sc, debt, limit_cycles):
@@ -1009,8 +1048,12 @@ async def wait_debt(tb, sc, debt, limit_cycles):
 async def stuck_bench(dut, sc):
     tb, rng, load = await start_bench(dut, 1 / 3, ref_trefi=STUCK_TREFI,
                                       ref_ctrl=ref_ctrl(False, STUCK_POSTPONE, 0),
-                                      watchdog_link_cycles=260000)
+                                      watchdog_link_cycles=100000)
     await tb.reg_write(REG_INT_ENABLE, INT_COMMIT_DONE | INT_COMMIT_TIMEOUT)
+    await tb.reg_write(REG_COMMIT_WAIT, TIMEOUT_WAIT)
+    limit = await tb.reg_read(REG_COMMIT_WAIT)
+    if limit != TIMEOUT_WAIT:
+        tb.fail(f"COMMIT_WAIT reads {limit} after a write of {TIMEOUT_WAIT}")
     await write_timing_set(tb, REG_TIMING_B, TIMING_SLOW_REFRESH)
     await tb.reg_write(REG_TIMING_SELECT, 1)
     debts = await wait_debt(tb, sc, STUCK_DEBT, 12 * STUCK_TREFI // TCK_PER_MEM)
@@ -1019,8 +1062,9 @@ async def stuck_bench(dut, sc):
 
 
 async def commit_until_timeout(tb, groups, sc, label):
-    """A commit that swaps sub-channel sc to TIMING_SLOW_REFRESH and then waits on its ranks.
-    Checks the time-out outcome and returns the memory cycle of the answer."""
+    """A commit that swaps sub-channel sc to TIMING_SLOW_REFRESH and then waits on its ranks
+    until COMMIT_WAIT runs out. Checks the time-out outcome and returns the memory cycle of
+    the answer."""
     dut = tb.dut
     device = tb.devices[sc]
     window = window_cycles(TIMING_RESET, TIMING_SLOW_REFRESH)
@@ -1028,9 +1072,16 @@ async def commit_until_timeout(tb, groups, sc, label):
     rises = len(tb.irq_rises)
     start = await tb.commit_write(groups, 1 << sc)
     device.declare_swap(TIMING_SLOW_REFRESH, *swap_range(start))
+
+    # the limit is taken at the COMMIT write and cannot change under a busy commit
+    await tb.reg_write(REG_COMMIT_WAIT, 2 * TIMEOUT_WAIT, error=True)
+    limit = await tb.reg_read(REG_COMMIT_WAIT)
+    if limit != TIMEOUT_WAIT:
+        tb.fail(f"{label}: COMMIT_WAIT reads {limit} after a write while the commit was busy")
+
     lowest = [None, None]
     result = None
-    while tb.mem_cycle - start < SWAP_LATEST + window + RANK_WAIT_LIMIT + 2000:
+    while tb.mem_cycle - start < SWAP_LATEST + window + TIMEOUT_WAIT + 2000:
         for rank in range(2):
             debt = device.refresh_debt(rank, tb.tck())
             if debt is not None and tb.mem_cycle - start > SWAP_LATEST + window:
@@ -1038,9 +1089,9 @@ async def commit_until_timeout(tb, groups, sc, label):
         busy, result = await apb_status(tb)
         if not busy:
             break
-        await ClockCycles(dut.pclk_i, 100)
+        await ClockCycles(dut.pclk_i, 20)
     else:
-        raise TestFailure(f"{label}: COMMIT_BUSY still high {RANK_WAIT_LIMIT + 2000 + window} memory "
+        raise TestFailure(f"{label}: COMMIT_BUSY still high {TIMEOUT_WAIT + 2000 + window} memory "
                           f"cycles after the COMMIT write")
     device.bound_swap(tb.tck())
     answer = tb.irq_rises[rises] if len(tb.irq_rises) > rises else None
@@ -1059,8 +1110,8 @@ async def commit_until_timeout(tb, groups, sc, label):
         tb.fail(f"{label}: irq_o did not rise for the answer")
     else:
         # the waiting step is applied in the cycle after the window has closed
-        earliest = start + SWAP_EARLIEST + window + RANK_WAIT_LIMIT
-        latest = start + SWAP_LATEST + window + 2 + RANK_WAIT_LIMIT + 4 * REG_CYCLE_MEM
+        earliest = start + SWAP_EARLIEST + window + TIMEOUT_WAIT
+        latest = start + SWAP_LATEST + window + 2 + TIMEOUT_WAIT + 4 * REG_CYCLE_MEM
         if not earliest <= answer <= latest:
             tb.fail(f"{label}: answered {answer - start} memory cycles after the COMMIT write, expected "
                     f"{earliest - start} to {latest - start}")
@@ -1185,8 +1236,7 @@ async def commit_timeout_retire(dut):
     await tb.reg_write(REG_RETIRE, 1 << bit)
     host.model.open_window(bit)
     answer = await commit_until_timeout(tb, GROUP_TIMING | GROUP_RETIRE | GROUP_LINK, sc, "retirement")
-    host.model.undecided_mask &= ~(1 << bit)
-    host.model.retire_mask = 1 << bit
+    host.model.close_window(bit, retired=True)
     device = tb.devices[sc]
     if device.ranks[rank].power_state == "self-refresh":
         tb.fail("the retirement timed out with the rank in self-refresh")
@@ -1206,12 +1256,19 @@ async def commit_timeout_retire(dut):
     host.send_requests(1, probe)
     await answered_within(tb, [request.rid for request in probe], 8000, "requests to the retired rank")
     await ClockCycles(dut.clk_link_i, 2000)
-    await finish_load(tb, load)
     asleep = [command[:3] for command in commands_since(tb, sc, sleep_tck) if command[2] == rank]
     if asleep:
         tb.fail(f"commands to the retired rank in self-refresh: {asleep[:6]}")
+
+    # a return whose wait ends within COMMIT_WAIT is answered applied
+    _, _, cycles = await return_to_service(tb, sc, rank, "return within COMMIT_WAIT")
+    if cycles >= TIMEOUT_WAIT:
+        tb.fail(f"the return took {cycles} memory cycles, not within COMMIT_WAIT {TIMEOUT_WAIT}")
+    await ClockCycles(dut.clk_link_i, 1000)
+    await finish_load(tb, load)
     tb.log.info("retired rank in self-refresh %d memory cycles after the commit of set A, answer at "
-                "memory cycle %d, %d requests", waited, answer, load.sent)
+                "memory cycle %d, return answered after %d memory cycles, %d requests", waited, answer,
+                cycles, load.sent)
     tb.finish()
 
 
@@ -1471,14 +1528,18 @@ async def commit_timeout_register_reset(dut):
     await tb.reg_write(REG_INT_STATUS, INT_COMMIT_DONE | INT_COMMIT_TIMEOUT)
     start = await tb.commit_write(GROUP_TIMING | GROUP_REFRESH, 1 << sc)
     device.declare_swap(TIMING_SLOW_REFRESH, *swap_range(start))
-    while tb.mem_cycle < start + window + RANK_WAIT_LIMIT // 2:
-        await ClockCycles(dut.clk_mem_i, 256)
+    while tb.mem_cycle < start + window + TIMEOUT_WAIT // 2:
+        await ClockCycles(dut.clk_mem_i, 64)
     device.bound_swap(tb.tck())
     await tb.register_reset()
 
+    # COMMIT_WAIT is back at its reset value, while the commit keeps the limit it started with
     busy, result = await apb_status(tb)
     if not busy:
         tb.fail(f"COMMIT_BUSY low after a register reset in the wait of a commit (COMMIT_RESULT {result})")
+    limit = await tb.reg_read(REG_COMMIT_WAIT)
+    if limit != COMMIT_WAIT_RESET:
+        tb.fail(f"COMMIT_WAIT reads {limit} after a register reset, reset value {COMMIT_WAIT_RESET}")
     await tb.reg_write(REG_WATERMARK, 6 | 20 << 8)
     watermark = await tb.reg_read(REG_WATERMARK)
     if watermark != 6 | 20 << 8:
@@ -1488,16 +1549,19 @@ async def commit_timeout_register_reset(dut):
         busy, result = await apb_status(tb)
         if not busy:
             break
-        if tb.mem_cycle - start > SWAP_LATEST + window + RANK_WAIT_LIMIT + 2000:
+        if tb.mem_cycle - start > SWAP_LATEST + window + COMMIT_WAIT_RESET + 2000:
             raise TestFailure("COMMIT_BUSY still high long after the commit should have timed out")
-        await ClockCycles(dut.pclk_i, 50)
+        await ClockCycles(dut.pclk_i, 2)
     cycles = tb.mem_cycle - start
     tb.log.info("answer after the register reset: COMMIT_RESULT %d, %d memory cycles after the COMMIT write",
                 result, cycles)
     if result != RESULT_TIMED_OUT:
         tb.fail(f"COMMIT_RESULT {result} after a register reset in the wait, expected 3")
-    if cycles < SWAP_EARLIEST + window + RANK_WAIT_LIMIT:
-        tb.fail(f"the commit was answered {cycles} memory cycles after its write, before it could time out")
+    # the answer is seen by a STATUS read that starts up to six register cycles after it
+    latest = SWAP_LATEST + window + 2 + TIMEOUT_WAIT + 4 * REG_CYCLE_MEM + 6 * REG_CYCLE_MEM
+    if not SWAP_EARLIEST + window + TIMEOUT_WAIT <= cycles <= latest:
+        tb.fail(f"the commit was answered {cycles} memory cycles after its write, expected "
+                f"{SWAP_EARLIEST + window + TIMEOUT_WAIT} to {latest} from the COMMIT_WAIT it started with")
 
     # the shadows are back at set A, so a commit of group 0 lets the ranks change rate
     await tb.reg_write(REG_INT_ENABLE, INT_COMMIT_DONE)
@@ -1512,6 +1576,51 @@ async def commit_timeout_register_reset(dut):
     tb.log.info("sc0 ranks in the 2x mode %d memory cycles after the commit of set A, %d requests", waited,
                 load.sent)
     tb.finish()
+
+
+@cocotb.test()
+async def commit_wait_register_reset(dut):
+    """A register reset while a commit of a long timing window is being applied. Until its
+    answer arrives COMMIT_BUSY reads 1, COMMIT_WAIT reads its reset value, and a write to
+    COMMIT_WAIT must get PSLVERR and leave it there, as between any COMMIT write and its
+    answer. The commit is then answered 1."""
+    tb, rng, load = await start_bench(dut, 0.0)
+    await write_timing_set(tb, REG_TIMING_B, TIMING_SLOW_REFRESH)
+    await tb.reg_write(REG_TIMING_SELECT, 1)
+    start = await tb.commit_write(GROUP_TIMING)
+    for device in tb.devices:
+        device.declare_swap(TIMING_SLOW_REFRESH, *swap_range(start))
+    window = window_cycles(TIMING_RESET, TIMING_SLOW_REFRESH)
+    while tb.mem_cycle < start + window // 2:
+        await ClockCycles(dut.clk_mem_i, 16)
+    await tb.register_reset()
+
+    busy, _ = await apb_status(tb)
+    limit = await tb.reg_read(REG_COMMIT_WAIT)
+    await tb.reg_write(REG_COMMIT_WAIT, TIMEOUT_WAIT, error=True)
+    after = await tb.reg_read(REG_COMMIT_WAIT)
+    still_busy, _ = await apb_status(tb)
+    while True:
+        busy_now, result = await apb_status(tb)
+        if not busy_now:
+            break
+        if tb.mem_cycle - start > SWAP_LATEST + window + 2000:
+            raise TestFailure("COMMIT_BUSY still high long after the window should have closed")
+        await ClockCycles(dut.pclk_i, 10)
+    for device in tb.devices:
+        device.bound_swap(tb.tck())
+    tb.log.info("register reset in the window: COMMIT_BUSY %d, COMMIT_WAIT %d and %d after a write, "
+                "COMMIT_RESULT %d", busy, limit, after, result)
+
+    # back to set A, which the shadows hold again after the reset
+    await tb.reg_write(REG_INT_ENABLE, INT_COMMIT_DONE)
+    await timed_commit(tb, GROUP_TIMING, swap_to=TIMING_RESET, label="set A")
+    await finish_load(tb, load)
+    tb.finish()
+    assert busy and still_busy, "COMMIT_BUSY low after a register reset under a commit"
+    assert limit == COMMIT_WAIT_RESET, f"COMMIT_WAIT reads {limit} after a register reset"
+    assert after == COMMIT_WAIT_RESET, f"COMMIT_WAIT reads {after} after a write while COMMIT_BUSY read 1"
+    assert result == RESULT_APPLIED, f"COMMIT_RESULT {result} for a commit taken before the register reset"
 
 
 @cocotb.test()
@@ -1601,8 +1710,7 @@ async def commit_every_group(dut):
         device.mode_change_to = True
     host.model.open_window(bit)
     result, cycles = await timed_commit(tb, 0xFF, swap_to=TIMING_B, label="every group")
-    host.model.undecided_mask &= ~(1 << bit)
-    host.model.retire_mask = 1 << bit
+    host.model.close_window(bit, retired=True)
     for device in tb.devices:
         device.mode_change_to = None
     modes = dram_modes(tb)
@@ -1926,9 +2034,14 @@ RECONFIG_TESTS = ["swap_read_load", "swap_mix_load", "commit_latency", "refresh_
                   "link_reset_after_commits", "power_settings_load", "retire_writes_below_low_mark",
                   "refresh_bank_mode_load", "commit_timeout_rate", "commit_timeout_retire",
                   "commit_timeout_register_reset", "commit_every_group", "commit_link_reset",
-                  "commit_register_reset_in_access"]
+                  "commit_register_reset_in_access", "return_under_traffic", "commit_wait_register_reset"]
 
-KNOWN = {}
+KNOWN = {
+    "commit_wait_register_reset": "after a register reset under a busy commit a COMMIT_WAIT write completes "
+                                  "without PSLVERR and is taken, while the specification's Commits table "
+                                  "asks for PSLVERR between a COMMIT write and its answer and its register "
+                                  "reset text lets only shadow writes through",
+}
 
 
 def cases():
