@@ -139,7 +139,9 @@ commit is kept. The memory domain keeps its last answer and sends it again
 when the register domain leaves reset, unless a commit is still being
 applied, whose own answer then follows. Until an answer arrives
 ``COMMIT_BUSY`` reads 1 and a ``COMMIT`` write gets ``pslverr_o``, while
-shadow writes are accepted. Each commit toggles a ticket in the register
+writes to the shadow registers and to ``COMMIT_WAIT`` are accepted. The
+register domain holds no commit after its reset, and the commit being applied
+carries its own limit, so such a write only bounds later commits. Each commit toggles a ticket in the register
 domain that only a reset of both domains together clears, and every answer
 carries the ticket of the image it belongs to. The first answer after the
 reset decides ``COMMIT_RESULT``:

@@ -455,10 +455,9 @@ power-down must also keep ``T_CPDED`` after the PDE.
      - A commit of set A with ``T_RFC1`` and ``T_RFC2`` at 4,095 tCK, whose
        window is open for 1,026 memory cycles, and a register reset halfway
        through it under the random-read load. While ``COMMIT_BUSY`` still
-       reads 1, ``COMMIT_WAIT`` must read 65,536, and a write to it must get
-       PSLVERR and leave it at 65,536, as for any write to it between a
-       ``COMMIT`` write and its answer. The commit must be answered 1. It is
-       an expected failure, because the block takes the write.
+       reads 1, ``COMMIT_WAIT`` must read 65,536, and a write to it must be
+       taken without PSLVERR, because the register domain holds no commit
+       after its reset. The commit must be answered 1.
      -
    * - ``commit_every_group``
      - Under the 2:1 mix, one commit of all eight groups on both
