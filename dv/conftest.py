@@ -81,6 +81,21 @@ BUILD_FIRST = ["dv/top/", "dv/unit/timing", "dv/unit/sched", "dv/unit/queues", "
                "dv/unit/admit", "dv/unit/refresh", "dv/unit/cfg", "dv/unit/wdata"]
 
 
+# Seeds that CI runs, per test: the first this many of the test's seed list, in the order the
+# seed file gives them. The later seeds carry the regress mark and run only when LMB_REGRESS is
+# set (make regress), so every test keeps at least its first seed in CI.
+CI_SEEDS = [
+    ("dv/top/test_stress.py::test_stress[", 2),
+    ("dv/top/test_ecc_random.py::test_ecc_random[ecc_random_host-", 2),
+    ("dv/top/test_ecc_random.py::test_ecc_random[ecc_random_scrub-", 1),
+]
+REGRESS = bool(os.environ.get("LMB_REGRESS"))
+
+
+def pytest_configure(config):
+    config.addinivalue_line("markers", "regress: a seed that only make regress runs (dv/conftest.py, CI_SEEDS)")
+
+
 def pytest_pycollect_makeitem(collector, name, obj):
     # cocotb tests run inside the simulator, never as pytest items
     if inspect.iscoroutinefunction(obj) or type(obj).__module__.startswith("cocotb"):
@@ -116,7 +131,28 @@ def build_rank(item):
     return len(BUILD_FIRST)
 
 
+def mark_regress(config, items):
+    """Mark the seeds past each test's CI share, and leave them out unless LMB_REGRESS is set."""
+    import pytest
+    counts = [0] * len(CI_SEEDS)
+    for item in items:
+        for row, (prefix, kept) in enumerate(CI_SEEDS):
+            if item.nodeid.startswith(prefix):
+                counts[row] += 1
+                if counts[row] > kept:
+                    item.add_marker(pytest.mark.regress)
+                break
+    if REGRESS:
+        return
+    dropped = [item for item in items if item.get_closest_marker("regress")]
+    if dropped:
+        config.hook.pytest_deselected(items=dropped)
+        items[:] = [item for item in items if not item.get_closest_marker("regress")]
+
+
 def pytest_collection_modifyitems(session, config, items):
+    mark_regress(config, items)
+
     # Every xdist worker must collect the same order, and sort is stable
     if not os.environ.get("LMB_BUILD_ONLY"):
         items.sort(key=lambda item: -expected_seconds(item.nodeid))
