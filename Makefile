@@ -25,19 +25,22 @@ top_of = $(if $(filter lmb_%,$(1)),$(1),lmb_$(1))
 SV_FILES = $(shell find rtl -name '*.sv' | sort)
 MODELS := $(wildcard model/*.m)
 
-.PHONY: ci lint test figures elab model mutants mutants-ci coverage coverage-report format format-check clean
+.PHONY: ci lint test regress figures elab model mutants mutants-ci coverage format format-check clean
 
 # The tests run in the foreground while lint, elab, the formal proofs and the
 # planted faults run beside them, each with its own log. The planted faults take the
 # result of each test on the unchanged tree from make test instead of running it again.
 # Every check runs even if another fails, and the log ends with the pytest summary.
+# The planted-fault copies are built with coverage like the models of make test, because
+# only then does the compiler cache hold most of their objects.
 CI_LOGS := $(WORK)/ci
 CI_BESIDE := lint elab formal mutants-ci
 
 ci:
 	@rm -rf $(LOGS); mkdir -p $(CI_LOGS); status=0; failed=; pids=; start=$$(date +%s); \
 	for target in $(CI_BESIDE); do \
-	  { begun=$$(date +%s); $(MAKE) --no-print-directory -k $$target MUTANT_BASELINE=$(RESULTS); rc=$$?; \
+	  { begun=$$(date +%s); $(if $(filter 1,$(COVERAGE)),LMB_COVERAGE=1) \
+	    $(MAKE) --no-print-directory -k $$target MUTANT_BASELINE=$(RESULTS); rc=$$?; \
 	    echo "ci: make $$target took $$(( $$(date +%s) - begun )) s"; exit $$rc; } > $(CI_LOGS)/$$target.log 2>&1 & \
 	  pids="$$pids $$!"; \
 	done; \
@@ -47,6 +50,8 @@ ci:
 	echo "ci: make test took $$(( $$(date +%s) - start )) s"; \
 	echo "=== make figures"; \
 	$(MAKE) --no-print-directory figures || { status=1; failed="$$failed figures"; }; \
+	echo "=== make coverage"; \
+	$(MAKE) --no-print-directory coverage || { status=1; failed="$$failed coverage"; }; \
 	set -- $$pids; \
 	for target in $(CI_BESIDE); do \
 	  wait $$1 || { status=1; failed="$$failed $$target"; }; shift; \
@@ -69,62 +74,56 @@ lint-%: rtl/%.f rtl/lint_waivers.vlt
 # once with BUILD_JOBS compilers each, and then runs every test on the finished models,
 # longest first (dv/conftest.py), one per core. Each test's simulator output is kept in
 # build/logs, and each outcome with its run time in build/logs/results. Pytest exits with 5
-# when it collected no test, which fails here like any other error.
+# when it collected no test, which fails here like any other error. make test runs the seeds
+# of CI and make regress every seed (LMB_REGRESS), both on models built with line and
+# branch coverage unless COVERAGE=0, one data file per simulation in build/coverage/data.
 LOGS := $(BUILD)/logs
 RESULTS := $(LOGS)/results
+COVERAGE_DIR := $(BUILD)/coverage
 NPROC := $(shell nproc 2>/dev/null || echo 4)
 TEST_JOBS ?= $(NPROC)
 BUILD_WORKERS ?= $(shell echo $$(( $(NPROC) / 2 > 2 ? $(NPROC) / 2 : 2 )))
 BUILD_JOBS ?= 2
+COVERAGE ?= 1
 
-# Every model build, of make test, make coverage or a planted-fault copy, runs BUILD_JOBS
+# Every model build, of make test, make regress or a planted-fault copy, runs BUILD_JOBS
 # compilers, and the lmb_top model one per core
 export LMB_BUILD_JOBS := $(BUILD_JOBS)
 export LMB_TOP_BUILD_JOBS ?= $(NPROC)
+SUITE_ENV = $(if $(filter 1,$(COVERAGE)),LMB_COVERAGE=1 LMB_COVERAGE_DATA=$(COVERAGE_DIR)/data)
 
-test:
-	@rm -rf $(LOGS); mkdir -p $(RESULTS); status=0; start=$$(date +%s); \
-	LMB_BUILD_ONLY=1 LMB_BUILD_JOBS=$(BUILD_JOBS) $(PYTHON) -m pytest dv/unit dv/top -n $(BUILD_WORKERS) \
-	  -p no:cacheprovider -q -rfE > $(LOGS)/build_pass.log 2>&1 || { \
+define run_suite
+	@rm -rf $(LOGS) $(COVERAGE_DIR)/data; mkdir -p $(RESULTS); status=0; start=$$(date +%s); \
+	$(SUITE_ENV) $(1) LMB_BUILD_ONLY=1 LMB_BUILD_JOBS=$(BUILD_JOBS) $(PYTHON) -m pytest dv/unit dv/top \
+	  -n $(BUILD_WORKERS) -p no:cacheprovider -q -rfE > $(LOGS)/build_pass.log 2>&1 || { \
 	  grep -E "^(FAILED|ERROR)" $(LOGS)/build_pass.log; status=1; \
-	  echo "test: a model does not build, log in $(LOGS)/build_pass.log"; }; \
-	echo "test: models built in $$(( $$(date +%s) - start )) s ($$(sort -k2 -n -r $(LOGS)/builds.txt 2>/dev/null | head -3 | tr '\n' ' '))"; \
+	  echo "$@: a model does not build, log in $(LOGS)/build_pass.log"; }; \
+	echo "$@: models built in $$(( $$(date +%s) - start )) s ($$(sort -k2 -n -r $(LOGS)/builds.txt 2>/dev/null | head -3 | tr '\n' ' '))"; \
 	touch $(RESULTS)/built; \
-	LMB_RESULTS=$(RESULTS) $(PYTHON) -m pytest dv -n $(TEST_JOBS) --dist load --maxschedchunk 1 \
+	$(SUITE_ENV) $(1) LMB_RESULTS=$(RESULTS) $(PYTHON) -m pytest dv -n $(TEST_JOBS) --dist load --maxschedchunk 1 \
 	  -p no:cacheprovider --durations=0 --junitxml=$(LOGS)/junit.xml; rc=$$?; \
 	touch $(RESULTS)/done; \
+	echo "$@: $$(( $$(date +%s) - start )) s in all"; \
 	case $$rc in \
 	  0) ;; \
-	  5) echo "test: pytest collected no test"; status=1 ;; \
-	  *) echo "test: pytest exit $$rc"; status=1 ;; \
+	  5) echo "$@: pytest collected no test"; status=1 ;; \
+	  *) echo "$@: pytest exit $$rc"; status=1 ;; \
 	esac; \
 	exit $$status
+endef
+
+test:
+	$(call run_suite,)
+
+regress:
+	$(call run_suite,LMB_REGRESS=1)
 
 figures:
 	$(PYTHON) scripts/figures.py
 
-# make coverage runs the whole suite again on models built with line and branch coverage
-# under build/coverage, one data file per run, and then reports. A failed test fails the
-# target too, because its coverage is not that of a passing suite.
-COVERAGE := $(BUILD)/coverage
-COVERAGE_ENV := LMB_BUILD=$(COVERAGE) LMB_COVERAGE=1
-
+# make coverage merges and checks the data of the last make test or make regress
 coverage:
-	@rm -rf $(COVERAGE)/data $(COVERAGE)/logs; mkdir -p $(COVERAGE)/logs; status=0; start=$$(date +%s); \
-	$(COVERAGE_ENV) LMB_BUILD_ONLY=1 LMB_BUILD_JOBS=$(BUILD_JOBS) $(PYTHON) -m pytest dv/unit dv/top \
-	  -n $(BUILD_WORKERS) -p no:cacheprovider -q -rfE > $(COVERAGE)/logs/build_pass.log 2>&1 || { \
-	  grep -E "^(FAILED|ERROR)" $(COVERAGE)/logs/build_pass.log; status=1; \
-	  echo "coverage: a model does not build, log in $(COVERAGE)/logs/build_pass.log"; }; \
-	echo "coverage: models built in $$(( $$(date +%s) - start )) s"; \
-	$(COVERAGE_ENV) $(PYTHON) -m pytest dv -n $(TEST_JOBS) --dist load --maxschedchunk 1 \
-	  -p no:cacheprovider -q -rfE --durations=20 --junitxml=$(COVERAGE)/junit.xml || { \
-	  status=1; echo "coverage: a test failed, so the figures are not those of a passing suite"; }; \
-	echo "coverage: tests ran in $$(( $$(date +%s) - start )) s"; \
-	$(MAKE) --no-print-directory coverage-report || status=1; \
-	exit $$status
-
-coverage-report:
-	$(PYTHON) scripts/coverage.py --data $(COVERAGE)/data --junit $(COVERAGE)/junit.xml --output $(COVERAGE)
+	$(PYTHON) scripts/coverage.py --data $(COVERAGE_DIR)/data --results $(RESULTS) --output $(COVERAGE_DIR)
 
 elab:
 	@mkdir -p $(WORK)

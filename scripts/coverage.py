@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Merge the coverage data of make coverage and report it per unit against the targets."""
+"""Merge the coverage data of make test or make regress and report it per unit against the targets."""
 
 import argparse
 import re
@@ -195,8 +195,9 @@ def check_evidence(words, points, passed, seen):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--data", type=Path, default=ROOT / "build" / "coverage" / "data")
-    parser.add_argument("--junit", type=Path, default=ROOT / "build" / "coverage" / "junit.xml")
-    parser.add_argument("--results", type=Path, help="outcome folder to read instead of --junit")
+    parser.add_argument("--results", type=Path, default=ROOT / "build" / "logs" / "results",
+                        help="outcome folder of make test or make regress")
+    parser.add_argument("--junit", type=Path, help="pytest JUnit file to read instead of --results")
     parser.add_argument("--output", type=Path, default=ROOT / "build" / "coverage")
     parser.add_argument("--exclusions", type=Path, default=ROOT / "dv" / "coverage" / "exclusions.txt")
     parser.add_argument("--cover-points", type=Path, default=ROOT / "dv" / "coverage" / "cover_points.txt")
@@ -206,8 +207,9 @@ def main():
     files = sorted(args.data.glob("*.dat"))
     if not files:
         sys.exit(f"coverage: no coverage data in {args.data}")
-    if args.results is None and not args.junit.exists():
-        sys.exit(f"coverage: no test results in {args.junit}")
+    outcomes = args.junit or args.results
+    if not outcomes.exists() or (args.junit is None and not any(outcomes.glob("*.txt"))):
+        sys.exit(f"coverage: no test results in {outcomes}")
     args.output.mkdir(parents=True, exist_ok=True)
     merged = args.output / "merged.dat"
     merge(files, merged)
@@ -254,7 +256,7 @@ def main():
     # Cover points of the test plan
     names = testplan_cover_points(args.testplan)
     cover_map = read_cover_map(args.cover_points) if args.cover_points.exists() else {}
-    passed, seen = passed_results(args.results) if args.results else passed_nodes(args.junit)
+    passed, seen = passed_nodes(args.junit) if args.junit else passed_results(args.results)
     lines += ["", "Cover point  Result"]
     for name in names:
         evidence = cover_map.get(name)
