@@ -9,7 +9,7 @@ import time
 from pathlib import Path
 
 from cocotb_tools import runner as cocotb_runner
-from cocotb_tools.runner import get_results, get_runner
+from cocotb_tools.runner import get_results
 
 ROOT = Path(__file__).resolve().parents[2]
 BUILD = Path(os.environ.get("LMB_BUILD", ROOT / "build"))
@@ -21,10 +21,26 @@ MAKE_FLAGS = "OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0"
 BUILD_JOBS = int(os.environ.get("LMB_BUILD_JOBS", "4"))
 LOGS = BUILD / "logs"
 
-# make coverage sets LMB_COVERAGE and its own LMB_BUILD, so that the instrumented models
-# never replace those of make test
+# make test and make regress set LMB_COVERAGE, and every simulation then leaves its own data
+# file. A model built with and then without it is built again, mostly from the cache.
 COVERAGE = bool(os.environ.get("LMB_COVERAGE"))
-COVERAGE_DATA = BUILD / "data"
+COVERAGE_DATA = Path(os.environ.get("LMB_COVERAGE_DATA", BUILD / "coverage" / "data"))
+
+
+# Top levels whose testbenches read and drive their ports only. cocotb builds with
+# --public-flat-rw, which keeps every signal of the design visible and stops Verilator from
+# inlining or folding any of it. For these only the signals of the top module stay public.
+PORTS_ONLY = {"lmb_top"}
+
+
+class Verilator(cocotb_runner.Verilator):
+    ports_only = False
+
+    def _build_command(self):
+        commands = super()._build_command()
+        if self.ports_only:
+            commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
+        return commands
 
 
 def build_env(jobs=None):
@@ -102,12 +118,22 @@ def run_sim(name, toplevel, test_module, test_dir, sources=(), filelists=(),
     if coverage or COVERAGE:
         args += ["--coverage-line", "--coverage-user"]
     build_env(build_jobs)
-    runner = get_runner("verilator")
+    runner = Verilator()
+    runner.ports_only = toplevel in PORTS_ONLY
     # Tests that share a build run in parallel under pytest-xdist, so the build is locked
     build_dir.mkdir(parents=True, exist_ok=True)
+    if runner.ports_only:
+        args.append("public_ports.vlt")
     with open(build_dir / ".build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         start = time.monotonic()
+        # Written only when it changes, because a newer control file makes Verilator
+        # generate the model again
+        if runner.ports_only:
+            control = build_dir / "public_ports.vlt"
+            text = f'`verilator_config\npublic_flat_rw -module "{toplevel}" -var "*"\n'
+            if not control.exists() or control.read_text() != text:
+                control.write_text(text)
         # Verilator runs in the build folder and gets every path relative to it, so that a
         # copy of the tree elsewhere (a planted fault) writes the same C++ and ccache serves
         # the objects of make test's build to it
