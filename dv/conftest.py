@@ -8,15 +8,17 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent / "common"))
 
 # Run seconds of the slow tests, per node prefix (the first matching row counts), from the
-# pytest durations of the last full make test on a loaded machine. make test builds every
-# model before the runs, so the order follows the runs alone. Under --dist load with
-# --maxschedchunk 1 the longest tests start first and the short ones fill in at the end.
+# pytest durations of earlier full runs on a loaded machine. The commit time-out and stress
+# rows are those of a run on the lmb_top model with every signal public, scaled by the
+# 0.64 that the model with its ports alone takes. make test builds every model before the
+# runs, so the order follows the runs alone. Under --dist load with --maxschedchunk 1 the
+# longest tests start first and the short ones fill in at the end.
 SECONDS = [
     ("dv/top/test_scrub.py::test_scrub[scrub_pending_write", 623),
-    ("dv/top/test_reconfig.py::test_reconfig[4-commit_timeout_rate]", 660),
-    ("dv/top/test_reconfig.py::test_reconfig[4-commit_timeout_retire]", 660),
-    ("dv/top/test_reconfig.py::test_reconfig[4-commit_timeout_register_reset]", 660),
-    ("dv/top/test_stress.py", 280),
+    ("dv/top/test_reconfig.py::test_reconfig[4-commit_timeout_rate]", 420),
+    ("dv/top/test_reconfig.py::test_reconfig[4-commit_timeout_retire]", 420),
+    ("dv/top/test_reconfig.py::test_reconfig[4-commit_timeout_register_reset]", 420),
+    ("dv/top/test_stress.py", 180),
     ("dv/unit/sched/test_sched.py::test_sched_rtl_timing[test_read_bandwidth_admission_rate]", 85),
     ("dv/unit/sched/test_sched.py::test_sched_model_timing[test_read_bandwidth_admission_rate]", 85),
     ("dv/unit/sched/test_sched.py::test_sched_rtl_timing[test_mix_bandwidth]", 80),
