@@ -1,17 +1,21 @@
 Coverage
 ========
 
-``make coverage`` measures how much of the RTL the test suite exercises. It
-builds every testbench model again with Verilator's ``--coverage-line`` and
-``--coverage-user``, under ``build/coverage`` so that the models of ``make
-test`` stay as they are, and runs the whole suite on them the way ``make
-test`` does: a build pass, then every test, longest first. Each simulator run
-writes its own data file to ``build/coverage/data``. ``scripts/coverage.py``
-then merges the files with ``verilator_coverage`` into
-``build/coverage/merged.dat``, sums the points per unit, checks the test
-plan's cover points, and fails when a figure is under 90% or a cover point is
-not hit. ``make coverage-report`` does the last step alone on the data that
-is there.
+Coverage is taken from the runs of ``make test`` itself. Every testbench model
+of ``make test`` (and of ``make regress``) is built once, with Verilator's
+``--coverage-line`` and ``--coverage-user``, and every simulation writes its
+own data file to ``build/coverage/data``. ``make coverage`` then merges the
+files with ``verilator_coverage`` into ``build/coverage/merged.dat``, sums the
+points per unit, checks the cover points of the test plan, and fails when a
+figure is under 90%, a cover point is not hit or an exclusion has no reason.
+``make ci`` runs it right after ``make test``, so CI simulates the suite once
+and gets its coverage from those runs.
+
+``make test COVERAGE=0`` builds plain models and leaves no data, and ``make
+coverage`` then fails because it has nothing to read. A test run by hand with
+pytest builds a plain model unless ``LMB_COVERAGE=1`` is set. Note that the
+plain and the instrumented model of a testbench share one build folder, so
+switching between them builds the model again, mostly from the compiler cache.
 
 What is measured
 ----------------
@@ -34,14 +38,19 @@ so the functions of ``rtl/pkg/lmb_pkg.sv`` are the unit ``pkg``.
 Every unit and the whole RTL must reach 90% of its line points and 90% of its
 branch points. A point can be excluded only by a row of
 ``dv/coverage/exclusions.txt``, which names the file, the text of the line and
-the reason, and every exclusion is counted in the report. There are no
-exclusions at present. An exclusion that no longer matches a point fails the
-report, so that a stale row is noticed.
+the reason. A row without all three fails the report, every exclusion is
+counted in the report, and an exclusion that no longer matches a point fails
+the report too, so that a stale row is noticed. There are no exclusions at
+present.
+
+The figures of ``make test`` are those of the seeds that CI runs. ``make
+regress`` runs every seed (Build and check flow, Tests), and ``make
+coverage`` after it reports the whole set.
 
 Cover points
 ------------
 
-The cover points are those of the test plan (doc/testplan.rst, Cover points).
+The cover points are those of the top-level test plan (Cover points).
 ``dv/coverage/cover_points.txt`` gives the evidence for each of them, under
 its name as the plan's table spells it. There are two kinds of evidence.
 
@@ -50,8 +59,8 @@ Evidence     Holds when
 ============ ==================================================================
 ``point``    a line or branch point on a line of the named file that holds the
              given text was reached (an else point does not count)
-``test``     every test whose node id starts with the given text ran under
-             ``make coverage`` and passed
+``test``     every test whose node id starts with the given text ran in the
+             last ``make test`` or ``make regress`` and passed
 ============ ==================================================================
 
 For example, the address modes are shown by the case items of
@@ -59,8 +68,9 @@ For example, the address modes are shown by the case items of
 the full-address branch, together with the directed ``delta_modes`` test. A
 cover point of the plan with no evidence, evidence for a name that is not in
 the plan, and evidence whose file line no longer exists all fail the report.
-The RTL's own ``LMB_COVER`` properties are counted too (``--coverage-user``),
-and the summary lists each with its count, but they are not checked.
+The outcomes come from ``build/logs/results``, which ``make test`` writes. The
+RTL's own ``LMB_COVER`` properties are counted too (``--coverage-user``), and
+the summary lists each with its count, but they are not checked.
 
 Reports
 -------
@@ -73,8 +83,33 @@ File                             Contents
 ``build/coverage/missed.txt``    every point that no test reached, with its line
 ``build/coverage/merged.dat``    the merged data, for ``verilator_coverage
                                  --annotate``
-``build/coverage/junit.xml``     the test results of the coverage run
+``build/coverage/data``          one data file per simulation
 ================================ =================================================
 
-``make coverage`` runs for about as long as ``make test`` and the builds
-again, so it is not part of ``make ci``.
+Cost
+----
+
+Instrumentation makes the builds longer and the runs hardly at all. We
+measured one model of each kind in CPU seconds on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Measurement
+     - Plain
+     - With coverage
+     - Change
+   * - Build of the refresh unit model, ``make -j 2``
+     - 58
+     - 73
+     - +25%
+   * - ``test_refresh[modes]``
+     - 71.7
+     - 71.8
+     - 0%
+   * - C++ of the lmb_top model
+     - 95 MB
+     - 117 MB
+     - +23%
+LMB_TOP_COST_ROWS

@@ -14,10 +14,10 @@ and eqy are there, installs the Python packages pinned in
 
 ``make ci`` starts lint, elab, formal and mutants-ci in the background, each
 with its log in ``build/infra/ci``, and runs test in the foreground and
-figures after it. When all of them have ended it prints the four logs with
-the time each took, repeats the pytest summary line, and ends with the total
-time and a line that lists the failed checks. Every check runs even when
-another one fails, and the exit status is non-zero if any check failed.
+figures and coverage after it. When all of them have ended it prints the four
+logs with the time each took, repeats the pytest summary line, and ends with
+the total time and a line that lists the failed checks. Every check runs even
+when another one fails, and the exit status is non-zero if any check failed.
 
 Targets
 -------
@@ -29,10 +29,15 @@ lint           Verilator ``--lint-only -Wall`` and     any Verilator warning not
                slang ``-Werror`` on every shipped      ``rtl/lint_waivers.vlt``, and any slang
                file list                               warning or error
 test           a build pass of every model, then       a model that does not build, a failed
-               ``python3 -m pytest dv``, one worker    test, a collection error, or no test at
-               per core                                all (pytest exit 5)
+               ``python3 -m pytest dv`` on the seeds   test, a collection error, or no test at
+               of CI, one worker per core, models      all (pytest exit 5)
+               with line and branch coverage
+regress        as test, on every seed                  as test
 figures        ``scripts/figures.py`` on the logs of   a missing or unreadable figure line
                ``make test``
+coverage       ``scripts/coverage.py`` on the data of  a figure under 90%, a cover point of the
+               the last test or regress                test plan not hit, an exclusion without
+                                                       its reason, or no data (Coverage)
 elab           Yosys with ``syn/elab.ys``              a latch, a combinational loop, an
                                                        undriven or multiply driven net
 formal         sby on every task of ``formal/*.sby``,  a failed, undecided or timed-out task
@@ -43,16 +48,14 @@ model          rumur on every ``model/*.m``            a model error or deadlock
 mutants        ``scripts/mutants.py run``              any row neither killed, proved
                                                        equivalent nor waived
 mutants-ci     ``scripts/mutants.py run --ci``         as mutants, for the enabled units only
-coverage       the test suite on models with line and  a figure under 90%, a cover point of the
-               branch coverage, then                   test plan not hit, or a failed test
-               ``scripts/coverage.py``                 (doc/coverage.rst)
 format         ``verible-verilog-format --inplace``    (reformats ``rtl/**/*.sv``)
 format-check   ``verible-verilog-format --verify``     a file that the formatter would change
-ci             test, with lint, elab, formal and       any of the six
-               mutants-ci beside it, then figures
+ci             test, with lint, elab, formal and       any of the seven
+               mutants-ci beside it, then figures and
+               coverage
 ============== ======================================= =========================================
 
-Model, coverage, format and format-check are not part of ``make ci``.
+Model, regress, format and format-check are not part of ``make ci``.
 
 File lists
 ----------
@@ -147,12 +150,44 @@ tests in the second.
 In the second pass each worker takes one test at a time (``--dist load
 --maxschedchunk 1``), and ``dv/conftest.py`` puts the tests in the order of
 the run times it lists, longest first, so that the short tests fill the gaps
-at the end. The times are the pytest durations of the last full run, so
-``scrub_pending_write`` (623 s) and the two scheduler tests (about 580 s each)
-start at once. A test that is not listed counts as 10 seconds. When a new test
+at the end. The times are pytest durations of earlier full runs, so
+``scrub_pending_write`` (623 s) and the three commit time-out tests start at
+once. A test that is not listed counts as 10 seconds. When a new test
 turns out to be long, it gets a row in that list. Each outcome file in
 ``build/logs/results`` holds the outcome and the run time in seconds
 (``passed 94.8``), which the planted-fault runs read.
+
+CI and regression seeds
+~~~~~~~~~~~~~~~~~~~~~~~
+
+One suite serves both CI and the regression. Every test case runs in CI with
+at least its first fixed seed, and the extra seeds of the long random tests
+run only in ``make regress``. ``CI_SEEDS`` in ``dv/conftest.py`` says how many
+seeds of each such test CI takes, counted in the order of the test's seed file
+in ``dv/tests/cases``. The later seeds get the ``regress`` mark, and pytest
+leaves them out unless ``LMB_REGRESS`` is set, which ``make regress`` does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 25 35
+
+   * - Test
+     - Seeds in CI
+     - Seeds only in regress
+   * - ``test_stress``
+     - 201, 202
+     - 203, 205, 207, 208, 209, 211
+   * - ``test_ecc_random`` ``ecc_random_host``
+     - 101, 102
+     - 105, 107 to 112, 114 to 116
+   * - ``test_ecc_random`` ``ecc_random_scrub``
+     - 101
+     - 102, 105, 107 to 112, 114 to 116
+
+Every other test runs all of its seeds in CI. A single regression seed can be
+run by hand with its node id and ``LMB_REGRESS=1``, for example::
+
+    LMB_REGRESS=1 python3 -m pytest "dv/top/test_stress.py::test_stress[205]" -p no:cacheprovider
 
 Every cocotb test of a unit testbench has a bound in simulated time, which
 ``dv/common/lmb_budget.py`` lists per test module (and for a few long tests on
@@ -189,6 +224,8 @@ the simulations. We keep the builds short in these ways.
   ``make test``'s build of the same model except where the fault changes
   Verilator's output. The link model with M001, for example, took 45 s with
   16 of its 17 objects from the cache, against 246 s from a cold cache.
+  Under ``make ci`` the copies are built with coverage like the models of
+  ``make test``, because a plain copy would find none of its objects there.
 * Each model is built once, in the build pass, with one model per top module
   and parameter or define set. The lmb_top model, the longest build, starts
   first and gets ``LMB_TOP_BUILD_JOBS`` compilers (one per core).
@@ -240,9 +277,110 @@ their cocotb result files.
      - 40 s wall, both killed
 
 In the full run with the earlier lock, the top-level tests alone therefore
-took as long as all their runs added up. A whole ``make ci`` with the changes
-has not been run yet, because the machine was never quiet enough to give a
-figure worth keeping.
+took as long as all their runs added up.
+
+Simulation time
+~~~~~~~~~~~~~~~
+
+cocotb builds a Verilator model with ``--public-flat-rw`` by default, which
+keeps every signal of the design visible to the testbench as it is written,
+so Verilator can neither inline nor fold any of it. The top-level tests drive
+and read the ports of lmb_top and nothing else (top-level test plan,
+Testbench), so ``run_sim`` builds lmb_top without that option and with a
+control file that makes only the signals of the lmb_top module public
+(``PORTS_ONLY`` in ``dv/common/lmb_runner.py``). The unit testbenches keep
+cocotb's default, because some of them read signals inside their unit (the
+scheduler test reads ``drain_q``, for example).
+
+We compared CPU seconds, because the machine was shared at a load average of
+25 to 35 and its wall-clock times change with the load. CPU time is user plus
+system time of the whole pytest process tree, and the split between the model
+and the Python testbench comes from ``perf record`` at 200 Hz over the same
+run. The older version is that of the restored second stage of rank
+maintenance, before the refresh offers were registered, the timing unit got
+its flags and the scheduler's second stage was split, and it ran the same
+``swap_read_load`` test at the same time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 16 16 18
+
+   * - lmb_top model
+     - ``swap_read_load`` CPU s
+     - Model
+     - Python testbench
+     - Build CPU s, ``make -j 2``
+   * - Older version, ``--public-flat-rw``
+     - 99.8
+     - 74 s
+     - 22 s
+     - 545
+   * - This version, ``--public-flat-rw``
+     - 139.5
+     - 113 s
+     - 23 s
+     - 611
+   * - This version, lmb_top signals only
+     - 88.7
+     - 60 s
+     - 25 s
+     - 939
+
+So the slowdown of this version was all in the model, and the Python
+testbench cost the same. The C++ of the model grew from 69 MB to 83 MB. The
+functions of lmb_timing took 27 s of the older run and 30 s of this one, so
+the timing flags cost about 3 s, and the other 37 s are in the logic that
+Verilator inlines into the top module, which perf cannot split by unit. In
+both versions most of the model's time is in Verilator's input stage (the
+``ico`` functions), which runs once at the start of every evaluation, that is
+at every edge of any of the three clocks, and which holds the logic of most
+units. Without ``--public-flat-rw`` the same test takes 36% less CPU time than
+before and 11% less than the older version. Verilator takes longer to
+optimize that model, so its build costs about 330 CPU seconds more, once per
+run.
+
+CI time on two cores
+~~~~~~~~~~~~~~~~~~~~
+
+A whole ``.ci/run`` with these changes has not been run yet. We estimate a
+two-core run (``taskset -c 0,1``) as the CPU seconds of every check divided by
+two, plus the longest single job. The figures of the test runs come from the
+run-time table of ``dv/conftest.py`` for the seeds that CI runs, with the
+top-level rows scaled by the measurements above, and the others from the last
+``.ci/run`` on eight cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Part
+     - CPU s
+     - Basis
+   * - Model builds of ``make test``, with coverage
+     - about 3,200
+     - lmb_top 939 and the unit models 1,638 when plain, plus 25%
+   * - Test runs of ``make test``, 278 nodes
+     - 9,000 to 9,700
+     - run-time table, top-level rows at 0.95 to 1.05 of it and the commit
+       time-out and stress rows at 0.50 to 0.55
+   * - ``make lint`` and ``make elab``
+     - about 1,000
+     - wall time of the last run, one process each
+   * - ``make formal``
+     - up to 1,600
+     - two tasks at once for 790 s
+   * - ``make mutants-ci``
+     - not measured
+     - 28 rows, each a build from the cache and a unit test
+   * - ``make figures`` and ``make coverage``
+     - under 100
+     -
+
+Without the planted faults that is about 15,000 CPU seconds, or about 7,500 s
+on two cores, and the longest job (the commit-boundary proof, up to 1,400 s)
+comes on top, so two cores will take more than 7,000 s. The three commit
+time-out tests (about 1,260 CPU seconds together) will be much shorter once
+the rank-wait limit can be programmed.
 
 Logs and figures
 ~~~~~~~~~~~~~~~~
