@@ -112,4 +112,8 @@ measured one model of each kind in CPU seconds on a shared machine.
      - 95 MB
      - 117 MB
      - +23%
-LMB_TOP_COST_ROWS
+
+A run of the instrumented lmb_top model has not been timed yet, because its
+build had not finished on the shared machine. The model takes about two
+thirds of the time of a top-level test (Build and check flow, Simulation
+time), so the counters may cost more there than in the refresh unit.
