@@ -303,27 +303,31 @@ its flags and the scheduler's second stage was split, and it ran the same
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 16 16 16 18
+   :widths: 30 14 14 14 14 14
 
    * - lmb_top model
      - ``swap_read_load`` CPU s
      - Model
      - Python testbench
+     - ``scrub_walk`` CPU s
      - Build CPU s, ``make -j 2``
    * - Older version, ``--public-flat-rw``
      - 99.8
      - 74 s
      - 22 s
+     - not run
      - 545
    * - This version, ``--public-flat-rw``
      - 139.5
      - 113 s
      - 23 s
+     - 431.9
      - 611
    * - This version, lmb_top signals only
      - 88.7
      - 60 s
      - 25 s
+     - 179.9
      - 939
 
 So the slowdown of this version was all in the model, and the Python
@@ -334,10 +338,10 @@ Verilator inlines into the top module, which perf cannot split by unit. In
 both versions most of the model's time is in Verilator's input stage (the
 ``ico`` functions), which runs once at the start of every evaluation, that is
 at every edge of any of the three clocks, and which holds the logic of most
-units. Without ``--public-flat-rw`` the same test takes 36% less CPU time than
-before and 11% less than the older version. Verilator takes longer to
-optimize that model, so its build costs about 330 CPU seconds more, once per
-run.
+units. Without ``--public-flat-rw`` the same test takes 36% less CPU time
+than before and 11% less than the older version, and ``scrub_walk`` takes 58%
+less than before. Verilator takes longer to optimize that model, so its build
+costs about 330 CPU seconds more, once per run.
 
 CI time on two cores
 ~~~~~~~~~~~~~~~~~~~~
@@ -358,11 +362,12 @@ top-level rows scaled by the measurements above, and the others from the last
      - Basis
    * - Model builds of ``make test``, with coverage
      - about 3,200
-     - lmb_top 939 and the unit models 1,638 when plain, plus 25%
+     - lmb_top 939 and 16 unit models 1,638 when plain, plus 25%
    * - Test runs of ``make test``, 278 nodes
-     - 9,000 to 9,700
-     - run-time table, top-level rows at 0.95 to 1.05 of it and the commit
-       time-out and stress rows at 0.50 to 0.55
+     - 6,800 to 8,500
+     - run-time table, top-level rows at 0.65 to 0.95 of it (as
+       ``scrub_walk`` and ``swap_read_load``) and the commit time-out and
+       stress rows at 0.42 to 0.50
    * - ``make lint`` and ``make elab``
      - about 1,000
      - wall time of the last run, one process each
@@ -376,11 +381,11 @@ top-level rows scaled by the measurements above, and the others from the last
      - under 100
      -
 
-Without the planted faults that is about 15,000 CPU seconds, or about 7,500 s
-on two cores, and the longest job (the commit-boundary proof, up to 1,400 s)
-comes on top, so two cores will take more than 7,000 s. The three commit
-time-out tests (about 1,260 CPU seconds together) will be much shorter once
-the rank-wait limit can be programmed.
+Without the planted faults that is 12,700 to 14,400 CPU seconds, or 6,300 to
+7,200 s on two cores, and the longest job (the commit-boundary proof, up to
+1,400 s) comes on top, so two cores will take more than 7,000 s. The three
+commit time-out tests (about 1,260 CPU seconds together in the table) will be
+much shorter once the rank-wait limit can be programmed.
 
 Logs and figures
 ~~~~~~~~~~~~~~~~
