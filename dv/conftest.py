@@ -83,13 +83,13 @@ BUILD_FIRST = ["dv/top/", "dv/unit/timing", "dv/unit/sched", "dv/unit/queues", "
                "dv/unit/admit", "dv/unit/refresh", "dv/unit/cfg", "dv/unit/wdata"]
 
 
-# Seeds that CI runs, per test: the first this many of the test's seed list, in the order the
-# seed file gives them. The later seeds carry the regress mark and run only when LMB_REGRESS is
-# set (make regress), so every test keeps at least its first seed in CI.
+# Seeds that CI runs, per test and leading parameters: the first this many of the test's cases
+# with those parameters, in the order of its seed file. The later seeds carry the regress mark
+# and run only when LMB_REGRESS is set (make regress), so every test keeps its first seed in CI.
 CI_SEEDS = [
-    ("dv/top/test_stress.py::test_stress[", 2),
-    ("dv/top/test_ecc_random.py::test_ecc_random[ecc_random_host-", 2),
-    ("dv/top/test_ecc_random.py::test_ecc_random[ecc_random_scrub-", 1),
+    ("dv/top/test_stress.py::test_stress", (), 2),
+    ("dv/top/test_ecc_random.py::test_ecc_random", ("ecc_random_host",), 2),
+    ("dv/top/test_ecc_random.py::test_ecc_random", ("ecc_random_scrub",), 1),
 ]
 REGRESS = bool(os.environ.get("LMB_REGRESS"))
 
@@ -133,17 +133,38 @@ def build_rank(item):
     return len(BUILD_FIRST)
 
 
+def case_values(value):
+    return tuple(value.values) if hasattr(value, "values") else value if isinstance(value, tuple) else (value,)
+
+
+def seed_position(item, leading):
+    """Position of the item among the cases of its parametrized seed list that begin with the
+    leading values, or None if it has no such list. It counts over the whole list, so a run
+    of a few selected nodes marks them as a full run would."""
+    callspec = getattr(item, "callspec", None)
+    for mark in item.iter_markers("parametrize") if callspec else ():
+        names = mark.args[0].split(",") if isinstance(mark.args[0], str) else list(mark.args[0])
+        names = [name.strip() for name in names]
+        if "seed" not in names:
+            continue
+        cases = [case_values(value) for value in mark.args[1]]
+        own = cases[callspec.indices[names[0]]]
+        if own[:len(leading)] != leading:
+            return None
+        return sum(1 for case in cases[:callspec.indices[names[0]]] if case[:len(leading)] == leading)
+    return None
+
+
 def mark_regress(config, items):
     """Mark the seeds past each test's CI share, and leave them out unless LMB_REGRESS is set."""
     import pytest
-    counts = [0] * len(CI_SEEDS)
     for item in items:
-        for row, (prefix, kept) in enumerate(CI_SEEDS):
-            if item.nodeid.startswith(prefix):
-                counts[row] += 1
-                if counts[row] > kept:
-                    item.add_marker(pytest.mark.regress)
-                break
+        for function, leading, kept in CI_SEEDS:
+            if item.nodeid.split("[")[0] != function:
+                continue
+            position = seed_position(item, leading)
+            if position is not None and position >= kept:
+                item.add_marker(pytest.mark.regress)
     if REGRESS:
         return
     dropped = [item for item in items if item.get_closest_marker("regress")]
