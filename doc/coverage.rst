@@ -89,8 +89,9 @@ File                             Contents
 Cost
 ----
 
-Instrumentation makes the builds longer and the runs hardly at all. We
-measured one model of each kind in CPU seconds on a shared machine.
+Instrumentation makes the builds about a quarter longer and a top-level run
+14% longer. We measured one unit model and the lmb_top model in CPU seconds
+on a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -112,8 +113,17 @@ measured one model of each kind in CPU seconds on a shared machine.
      - 95 MB
      - 117 MB
      - +23%
+   * - Build of the lmb_top model, ``make -j 2``
+     - 939
+     - about 1,160
+     - +24%
+   * - ``test_reconfig`` ``swap_read_load``
+     - 88.7
+     - 101.3
+     - +14%
 
-A run of the instrumented lmb_top model has not been timed yet, because its
-build had not finished on the shared machine. The model takes about two
-thirds of the time of a top-level test (Build and check flow, Simulation
-time), so the counters may cost more there than in the refresh unit.
+The instrumented lmb_top build was stopped once and finished from its
+objects, so its figure adds the share of the first attempt by object count.
+The refresh unit's run costs nothing more, and a top-level run costs 14% more,
+because its model takes most of the time. A top-level run leaves a data file
+of about 370 KB, and merging and checking two of them takes about a second.

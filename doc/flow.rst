@@ -362,12 +362,13 @@ top-level rows scaled by the measurements above, and the others from the last
      - Basis
    * - Model builds of ``make test``, with coverage
      - about 3,200
-     - lmb_top 939 and 16 unit models 1,638 when plain, plus 25%
-   * - Test runs of ``make test``, 278 nodes
-     - 6,800 to 8,500
+     - lmb_top about 1,160 (Coverage, Cost), and 16 unit models 1,638 when
+       plain, plus 25%
+   * - Test runs of ``make test``, 278 nodes, with coverage
+     - 7,400 to 9,400
      - run-time table, top-level rows at 0.65 to 0.95 of it (as
        ``scrub_walk`` and ``swap_read_load``) and the commit time-out and
-       stress rows at 0.42 to 0.50
+       stress rows at 0.42 to 0.50, then 14% more for the top-level rows
    * - ``make lint`` and ``make elab``
      - about 1,000
      - wall time of the last run, one process each
@@ -381,8 +382,8 @@ top-level rows scaled by the measurements above, and the others from the last
      - under 100
      -
 
-Without the planted faults that is 12,700 to 14,400 CPU seconds, or 6,300 to
-7,200 s on two cores, and the longest job (the commit-boundary proof, up to
+Without the planted faults that is 13,300 to 15,300 CPU seconds, or 6,600 to
+7,700 s on two cores, and the longest job (the commit-boundary proof, up to
 1,400 s) comes on top, so two cores will take more than 7,000 s. The three
 commit time-out tests (about 1,260 CPU seconds together in the table) will be
 much shorter once the rank-wait limit can be programmed.
