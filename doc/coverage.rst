@@ -7,7 +7,9 @@ of ``make test`` (and of ``make regress``) is built once, with Verilator's
 own data file to ``build/coverage/data``. ``make coverage`` then merges the
 files with ``verilator_coverage`` into ``build/coverage/merged.dat``, sums the
 points per unit, checks the cover points of the test plan, and fails when a
-figure is under 90%, a cover point is not hit or an exclusion has no reason.
+figure is under 90%, a cover point is not hit, an exclusion has no reason or
+a test of that run did not pass, because then the figures are not those of a
+passing suite.
 ``make ci`` runs it right after ``make test``, so CI simulates the suite once
 and gets its coverage from those runs.
 

@@ -37,7 +37,8 @@ figures        ``scripts/figures.py`` on the logs of   a missing or unreadable f
                ``make test``
 coverage       ``scripts/coverage.py`` on the data of  a figure under 90%, a cover point of the
                the last test or regress                test plan not hit, an exclusion without
-                                                       its reason, or no data (Coverage)
+                                                       its reason, a failed test, or no data
+                                                       (Coverage)
 elab           Yosys with ``syn/elab.ys``              a latch, a combinational loop, an
                                                        undriven or multiply driven net
 formal         sby on every task of ``formal/*.sby``,  a failed, undecided or timed-out task

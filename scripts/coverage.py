@@ -175,6 +175,12 @@ def passed_results(folder):
     return passed, seen
 
 
+def failed_results(folder):
+    """Outcome files of the tests that failed or passed against an expected failure."""
+    return sorted(path.name[:-len(".txt")] for path in folder.glob("*.txt")
+                  if path.read_text().split()[:1] in (["failed"], ["xpassed"]))
+
+
 def check_evidence(words, points, passed, seen):
     """Whether one piece of evidence holds, and why not."""
     if words[0] == "test":
@@ -257,6 +263,10 @@ def main():
     names = testplan_cover_points(args.testplan)
     cover_map = read_cover_map(args.cover_points) if args.cover_points.exists() else {}
     passed, seen = passed_nodes(args.junit) if args.junit else passed_results(args.results)
+    failed = failed_results(args.results) if args.junit is None else []
+    if failed:
+        errors.append(f"{len(failed)} tests did not pass ({', '.join(failed[:5])}), so the figures "
+                      "are not those of a passing suite")
     lines += ["", "Cover point  Result"]
     for name in names:
         evidence = cover_map.get(name)
