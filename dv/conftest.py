@@ -8,15 +8,17 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent / "common"))
 
 # Run seconds of the slow tests, per node prefix (the first matching row counts), from the
-# pytest durations of the last full make test on a loaded machine. make test builds every
-# model before the runs, so the order follows the runs alone. Under --dist load with
-# --maxschedchunk 1 the longest tests start first and the short ones fill in at the end.
+# pytest durations of earlier full runs on a loaded machine. The commit time-out and stress
+# rows are those of a run on the lmb_top model with every signal public, scaled by the
+# 0.64 that the model with its ports alone takes. make test builds every model before the
+# runs, so the order follows the runs alone. Under --dist load with --maxschedchunk 1 the
+# longest tests start first and the short ones fill in at the end.
 SECONDS = [
     ("dv/top/test_scrub.py::test_scrub[scrub_pending_write", 623),
-    ("dv/top/test_reconfig.py::test_reconfig[4-commit_timeout_rate]", 660),
-    ("dv/top/test_reconfig.py::test_reconfig[4-commit_timeout_retire]", 660),
-    ("dv/top/test_reconfig.py::test_reconfig[4-commit_timeout_register_reset]", 660),
-    ("dv/top/test_stress.py", 280),
+    ("dv/top/test_reconfig.py::test_reconfig[4-commit_timeout_rate]", 420),
+    ("dv/top/test_reconfig.py::test_reconfig[4-commit_timeout_retire]", 420),
+    ("dv/top/test_reconfig.py::test_reconfig[4-commit_timeout_register_reset]", 420),
+    ("dv/top/test_stress.py", 180),
     ("dv/unit/sched/test_sched.py::test_sched_rtl_timing[test_read_bandwidth_admission_rate]", 85),
     ("dv/unit/sched/test_sched.py::test_sched_model_timing[test_read_bandwidth_admission_rate]", 85),
     ("dv/unit/sched/test_sched.py::test_sched_rtl_timing[test_mix_bandwidth]", 80),
@@ -81,6 +83,21 @@ BUILD_FIRST = ["dv/top/", "dv/unit/timing", "dv/unit/sched", "dv/unit/queues", "
                "dv/unit/admit", "dv/unit/refresh", "dv/unit/cfg", "dv/unit/wdata"]
 
 
+# Seeds that CI runs, per test and leading parameters: the first this many of the test's cases
+# with those parameters, in the order of its seed file. The later seeds carry the regress mark
+# and run only when LMB_REGRESS is set (make regress), so every test keeps its first seed in CI.
+CI_SEEDS = [
+    ("dv/top/test_stress.py::test_stress", (), 2),
+    ("dv/top/test_ecc_random.py::test_ecc_random", ("ecc_random_host",), 2),
+    ("dv/top/test_ecc_random.py::test_ecc_random", ("ecc_random_scrub",), 1),
+]
+REGRESS = bool(os.environ.get("LMB_REGRESS"))
+
+
+def pytest_configure(config):
+    config.addinivalue_line("markers", "regress: a seed that only make regress runs (dv/conftest.py, CI_SEEDS)")
+
+
 def pytest_pycollect_makeitem(collector, name, obj):
     # cocotb tests run inside the simulator, never as pytest items
     if inspect.iscoroutinefunction(obj) or type(obj).__module__.startswith("cocotb"):
@@ -116,7 +133,49 @@ def build_rank(item):
     return len(BUILD_FIRST)
 
 
+def case_values(value):
+    return tuple(value.values) if hasattr(value, "values") else value if isinstance(value, tuple) else (value,)
+
+
+def seed_position(item, leading):
+    """Position of the item among the cases of its parametrized seed list that begin with the
+    leading values, or None if it has no such list. It counts over the whole list, so a run
+    of a few selected nodes marks them as a full run would."""
+    callspec = getattr(item, "callspec", None)
+    for mark in item.iter_markers("parametrize") if callspec else ():
+        names = mark.args[0].split(",") if isinstance(mark.args[0], str) else list(mark.args[0])
+        names = [name.strip() for name in names]
+        if "seed" not in names:
+            continue
+        cases = [case_values(value) for value in mark.args[1]]
+        own = cases[callspec.indices[names[0]]]
+        if own[:len(leading)] != leading:
+            return None
+        return sum(1 for case in cases[:callspec.indices[names[0]]] if case[:len(leading)] == leading)
+    return None
+
+
+def mark_regress(config, items):
+    """Mark the seeds past each test's CI share, and leave them out unless LMB_REGRESS is set."""
+    import pytest
+    for item in items:
+        for function, leading, kept in CI_SEEDS:
+            if item.nodeid.split("[")[0] != function:
+                continue
+            position = seed_position(item, leading)
+            if position is not None and position >= kept:
+                item.add_marker(pytest.mark.regress)
+    if REGRESS:
+        return
+    dropped = [item for item in items if item.get_closest_marker("regress")]
+    if dropped:
+        config.hook.pytest_deselected(items=dropped)
+        items[:] = [item for item in items if not item.get_closest_marker("regress")]
+
+
 def pytest_collection_modifyitems(session, config, items):
+    mark_regress(config, items)
+
     # Every xdist worker must collect the same order, and sort is stable
     if not os.environ.get("LMB_BUILD_ONLY"):
         items.sort(key=lambda item: -expected_seconds(item.nodeid))
