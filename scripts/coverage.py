@@ -76,6 +76,23 @@ def read_exclusions(path):
     return rows
 
 
+def read_shortfalls(path):
+    """Rows of unit, kind and reason of a figure under the target that the known-issues list
+    carries, separated by |."""
+    rows = {}
+    if not path.exists():
+        return rows
+    for number, text in enumerate(path.read_text().splitlines(), start=1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        parts = [part.strip() for part in text.split("|")]
+        if len(parts) != 3 or not all(parts) or parts[1] not in KINDS:
+            sys.exit(f"coverage: {path}:{number}: expected 'unit | {' or '.join(KINDS)} | reason'")
+        rows[(parts[0], parts[1])] = parts[2]
+    return rows
+
+
 def unit_of(relative):
     parts = relative.split("/")
     return parts[1] if len(parts) > 2 else "top"
@@ -206,6 +223,7 @@ def main():
     parser.add_argument("--junit", type=Path, help="pytest JUnit file to read instead of --results")
     parser.add_argument("--output", type=Path, default=ROOT / "build" / "coverage")
     parser.add_argument("--exclusions", type=Path, default=ROOT / "dv" / "coverage" / "exclusions.txt")
+    parser.add_argument("--shortfalls", type=Path, default=ROOT / "dv" / "coverage" / "shortfalls.txt")
     parser.add_argument("--cover-points", type=Path, default=ROOT / "dv" / "coverage" / "cover_points.txt")
     parser.add_argument("--testplan", type=Path, default=ROOT / "doc" / "testplan.rst")
     args = parser.parse_args()
@@ -236,7 +254,10 @@ def main():
     for file, pattern, _ in unused:
         errors.append(f"exclusion of {file} '{pattern}' matches no point")
 
-    # Figures per unit and in all
+    # Figures per unit and in all. A figure under the target fails unless the known-issues
+    # list carries it, and a listed figure that meets the target fails too, so the list stays true.
+    shortfalls = read_shortfalls(args.shortfalls)
+    notes = []
     header = ("Unit", "Lines", "Line %", "Branches", "Branch %")
     rows = [header]
     units = sorted({unit for unit, _ in table})
@@ -252,8 +273,15 @@ def main():
                 totals[kind][1] += total
             share = 100.0 * hit / total if total else 100.0
             cells += [f"{hit}/{total}", f"{share:.1f}"]
-            if share < TARGET:
+            listed = shortfalls.pop((unit, kind), None)
+            if share < TARGET and listed:
+                notes.append(f"{unit}: {kind} coverage {share:.1f}% is under {TARGET:.0f}%, "
+                             f"a listed shortfall ({listed})")
+            elif share < TARGET:
                 errors.append(f"{unit}: {kind} coverage {share:.1f}% is under {TARGET:.0f}%")
+            elif listed:
+                errors.append(f"{unit}: {kind} coverage {share:.1f}% meets the target, so its "
+                              f"row in {args.shortfalls.name} must go")
         rows.append(tuple(cells))
     widths = [max(len(row[column]) for row in rows) for column in range(len(header))]
     lines = ["  ".join(cell.rjust(width) if column else cell.ljust(width)
@@ -287,10 +315,14 @@ def main():
     lines += [f"{name}  {count}" for name, count in sorted(covers.items())]
 
     (args.output / "missed.txt").write_text("\n".join(missed) + "\n")
-    (args.output / "summary.txt").write_text("\n".join(lines + [""] + errors) + "\n")
+    (args.output / "summary.txt").write_text("\n".join(lines + [""] + notes + errors) + "\n")
     print("\n".join(lines))
     print(f"coverage: {len(files)} data files, {len(missed)} points not hit "
           f"({args.output / 'missed.txt'}), {len(exclusions)} exclusions")
+    for (unit, kind) in shortfalls:
+        errors.append(f"shortfall row {unit} {kind} of {args.shortfalls.name} names no measured figure")
+    for note in notes:
+        print(f"coverage: {note}")
     for error in errors:
         print(f"coverage: {error}")
     return 1 if errors else 0
