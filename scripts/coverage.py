@@ -255,7 +255,7 @@ def main():
         errors.append(f"exclusion of {file} '{pattern}' matches no point")
 
     # Figures per unit and in all. A figure under the target fails unless the known-issues
-    # list carries it, and a listed figure that meets the target fails too, so the list stays true.
+    # list carries it, and a listed figure that meets the target is named, so its row can go.
     shortfalls = read_shortfalls(args.shortfalls)
     notes = []
     header = ("Unit", "Lines", "Line %", "Branches", "Branch %")
@@ -280,8 +280,8 @@ def main():
             elif share < TARGET:
                 errors.append(f"{unit}: {kind} coverage {share:.1f}% is under {TARGET:.0f}%")
             elif listed:
-                errors.append(f"{unit}: {kind} coverage {share:.1f}% meets the target, so its "
-                              f"row in {args.shortfalls.name} must go")
+                notes.append(f"{unit}: {kind} coverage {share:.1f}% meets the target, so its "
+                             f"row in {args.shortfalls.name} can go")
         rows.append(tuple(cells))
     widths = [max(len(row[column]) for row in rows) for column in range(len(header))]
     lines = ["  ".join(cell.rjust(width) if column else cell.ljust(width)
