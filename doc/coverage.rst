@@ -53,6 +53,12 @@ coverage``, and reported them with ``scripts/coverage.py``. The link then
 reaches 100% of its 52 line and 92 branch points, against 89.7% of 58 lines
 and 97.9% of 94 branches without the exclusions.
 
+A figure under the target that the README's known-issues list carries has a
+row in ``dv/coverage/shortfalls.txt`` (unit, line or branch, and the reason).
+The report prints such a figure and does not fail on it, and it names a listed
+figure that has reached the target, so that its row can go. Any other figure
+under the target fails the report.
+
 The figures of ``make test`` are those of the seeds that CI runs. ``make
 regress`` runs every seed (Build and check flow, Tests), and ``make
 coverage`` after it reports the whole set.
