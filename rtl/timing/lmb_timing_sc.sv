@@ -99,26 +99,32 @@ module lmb_timing_sc
     end
   end
 
-  // Bounds and their small-limit bits. The registers sit here, next to the 64 banks they
-  // drive, so that synthesis buffers that fanout inside one module.
+  // Bounds and their small-limit bits for the ranks. The bank limits of these registers
+  // have no load and are removed in synthesis.
   localparam bounds_t BOUNDS_RESET = bounds_of('1, 1'b0, 1'b1, '1, '1, '1);
 
-  bounds_t bounds_q;
-  closes_t flag_close_q, ok_close_q;
+  bounds_t rank_bounds_q;
+  closes_t flag_close_d, rank_flag_close_q, rank_ok_close_q;
   logic ref_2x_q, ref_2x_late_q;
+
+  always_comb begin
+    for (int limit = 0; limit < NUM_LIMITS; limit++) begin
+      flag_close_d[limit] = close_of(bounds_i[limit], FLAG_STEPS);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bounds_q      <= BOUNDS_RESET;
-      flag_close_q  <= '0;
-      ok_close_q    <= '0;
-      ref_2x_q      <= 1'b0;
-      ref_2x_late_q <= 1'b0;
+      rank_bounds_q     <= BOUNDS_RESET;
+      rank_flag_close_q <= '0;
+      rank_ok_close_q   <= '0;
+      ref_2x_q          <= 1'b0;
+      ref_2x_late_q     <= 1'b0;
     end else begin
-      bounds_q <= bounds_i;
+      rank_bounds_q     <= bounds_i;
+      rank_flag_close_q <= flag_close_d;
       for (int limit = 0; limit < NUM_LIMITS; limit++) begin
-        flag_close_q[limit] <= close_of(bounds_i[limit], FLAG_STEPS);
-        ok_close_q[limit]   <= close_of(bounds_q[limit], OK_STEPS);
+        rank_ok_close_q[limit] <= close_of(rank_bounds_q[limit], OK_STEPS);
       end
       ref_2x_q      <= ref_2x_i;
       ref_2x_late_q <= ref_2x_q;
@@ -126,37 +132,82 @@ module lmb_timing_sc
   end
 
   // Banks
+  localparam logic [NUM_LIMITS-1:0] BANK_LIMITS = NUM_LIMITS'(
+      (64'(1) << LIM_RCD) | (64'(1) << LIM_RP) | (64'(1) << LIM_RAS) | (64'(1) << LIM_RC)
+      | (64'(1) << LIM_RTP) | (64'(1) << LIM_WR) | (64'(1) << LIM_RAS_RP)
+      | (64'(1) << LIM_RTP_RP) | (64'(1) << LIM_WR_RP));
+  localparam int unsigned GROUPS = NUM_RANKS * NUM_BG;
+
   logic [BANKS_PER_SC-1:0][CMD_SLOTS-1:0] bank_act_ok, bank_idle_ok, bank_col_ok;
   logic [BANKS_PER_SC-1:0][CMD_SLOTS-1:0] bank_pre_ok, bank_drain_ok;
   logic [BANKS_PER_SC-1:0] bank_open;
 
-  for (genvar b = 0; b < BANKS_PER_SC; b++) begin : g_bank
-    logic [CMD_SLOTS-1:0] act, rd, wr, pre;
-    for (genvar slot = 0; slot < CMD_SLOTS; slot++) begin : g_slot
-      assign act[slot] = act_event[slot][b];
-      assign rd[slot]  = rd_event[slot][b];
-      assign wr[slot]  = wr_event[slot][b];
-      assign pre[slot] = pre_event[slot][b];
+  // Each rank and bank group has its own copy of the bank limits, so that a register bit
+  // drives four banks rather than 64
+  for (genvar group = 0; group < GROUPS; group++) begin : g_group
+    bounds_t bounds;
+    closes_t flag_close, ok_close;
+
+    for (genvar limit = 0; limit < NUM_LIMITS; limit++) begin : g_limit
+      if (BANK_LIMITS[limit]) begin : g_copy
+        age_t bound_q;
+        close_t flag_close_q, ok_close_q;
+
+        // Synthesis merges registers with the same inputs, which would give the fanout
+        // back, so the copies are kept
+        (* keep *)
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            bound_q      <= BOUNDS_RESET[limit];
+            flag_close_q <= '0;
+            ok_close_q   <= '0;
+          end else begin
+            bound_q      <= bounds_i[limit];
+            flag_close_q <= flag_close_d[limit];
+            ok_close_q   <= close_of(bound_q, OK_STEPS);
+          end
+        end
+
+        assign bounds[limit]     = bound_q;
+        assign flag_close[limit] = flag_close_q;
+        assign ok_close[limit]   = ok_close_q;
+      end else begin : g_none
+        assign bounds[limit]     = '0;
+        assign flag_close[limit] = '0;
+        assign ok_close[limit]   = '0;
+      end
     end
 
-    lmb_timing_bank u_bank (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .bounds_i    (bounds_q),
-        .flag_close_i(flag_close_q),
-        .ok_close_i  (ok_close_q),
-        .act_i       (act),
-        .rd_i        (rd),
-        .wr_i        (wr),
-        .pre_i       (pre),
-        .ap_i        (ap_event),
-        .act_ok_o    (bank_act_ok[b]),
-        .idle_ok_o   (bank_idle_ok[b]),
-        .col_ok_o    (bank_col_ok[b]),
-        .pre_ok_o    (bank_pre_ok[b]),
-        .drain_ok_o  (bank_drain_ok[b]),
-        .open_o      (bank_open[b])
-    );
+    for (genvar ba = 0; ba < NUM_BA; ba++) begin : g_bank
+      localparam int unsigned BANK = group * NUM_BA + ba;
+      logic [CMD_SLOTS-1:0] act, rd, wr, pre;
+
+      for (genvar slot = 0; slot < CMD_SLOTS; slot++) begin : g_slot
+        assign act[slot] = act_event[slot][BANK];
+        assign rd[slot]  = rd_event[slot][BANK];
+        assign wr[slot]  = wr_event[slot][BANK];
+        assign pre[slot] = pre_event[slot][BANK];
+      end
+
+      lmb_timing_bank u_bank (
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .bounds_i    (bounds),
+          .flag_close_i(flag_close),
+          .ok_close_i  (ok_close),
+          .act_i       (act),
+          .rd_i        (rd),
+          .wr_i        (wr),
+          .pre_i       (pre),
+          .ap_i        (ap_event),
+          .act_ok_o    (bank_act_ok[BANK]),
+          .idle_ok_o   (bank_idle_ok[BANK]),
+          .col_ok_o    (bank_col_ok[BANK]),
+          .pre_ok_o    (bank_pre_ok[BANK]),
+          .drain_ok_o  (bank_drain_ok[BANK]),
+          .open_o      (bank_open[BANK])
+      );
+    end
   end
 
   // Ranks
@@ -170,9 +221,9 @@ module lmb_timing_sc
     lmb_timing_rank u_rank (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .bounds_i     (bounds_q),
-        .flag_close_i (flag_close_q),
-        .ok_close_i   (ok_close_q),
+        .bounds_i     (rank_bounds_q),
+        .flag_close_i (rank_flag_close_q),
+        .ok_close_i   (rank_ok_close_q),
         .act_i        (rank_act_event[r]),
         .rd_i         (rank_rd_event[r]),
         .wr_i         (rank_wr_event[r]),
