@@ -40,6 +40,14 @@ package lmb_refresh_pkg;
     logic must;  // at the postponement limit
   } levels_t;
 
+  // Levels of one bank index
+  typedef struct packed {
+    logic may;   // above the pull-in floor
+    logic want;  // at least 1
+    logic must;  // at the must level
+    logic over;  // above the must level
+  } index_levels_t;
+
   // Offer of one rank
   typedef struct packed {
     logic            valid;

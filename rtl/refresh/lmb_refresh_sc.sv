@@ -205,8 +205,20 @@ module lmb_refresh_sc
     return debt <<< 1;
   endfunction
 
-  // Debt per bank index, paid when the scheduler takes a REFab or a REFsb
+  function automatic index_levels_t levels_of(debt_t debt, debt_t floor_level, debt_t must_level);
+    index_levels_t result;
+    result.may  = debt > floor_level;
+    result.want = debt >= debt_t'(1);
+    result.must = debt >= must_level;
+    result.over = debt > must_level;
+    return result;
+  endfunction
+
+  // Debt per bank index, paid when the scheduler takes a REFab or a REFsb. The grant comes
+  // back from the scheduler in the cycle of our own offer, so the debt and its levels are
+  // formed for every outcome first and the grant only picks one of them.
   debt_t [INDEXES-1:0] debt_q, debt_d;
+  index_levels_t [INDEXES-1:0] index_levels;
   logic [INDEXES-1:0] added, paying;
   debt_t floor_level, must_level;
 
@@ -218,20 +230,31 @@ module lmb_refresh_sc
       logic add, pay;
       logic [RANK_W-1:0] r;
       logic [  BA_W-1:0] ba;
+      debt_t kept, spent, carry;
       r = RANK_W'(index / NUM_BA);
       ba = BA_W'(index % NUM_BA);
       add = due[r] && !frozen[r];
       pay = paid[r] || index_paid[r][ba];
       added[index] = add && traffic_en_i && !mode_written[r];
       paying[index] = pay && traffic_en_i && !mode_written[r];
+
+      // Outcomes
+      kept = (add && debt_q[index] == DEBT_MAX) ? DEBT_MAX : debt_q[index] + debt_t'(add);
+      spent = debt_q[index] + debt_t'(add) - debt_t'(1);
+      carry = carried(debt_q[index], cfg_i.ref_2x);
+
       if (!traffic_en_i) begin
         debt_d[index] = '0;
+        index_levels[index] = '0;
       end else if (mode_written[r]) begin
-        debt_d[index] = carried(debt_q[index], cfg_i.ref_2x);
-      end else if (add && !pay && debt_q[index] == DEBT_MAX) begin
-        debt_d[index] = DEBT_MAX;
+        debt_d[index] = carry;
+        index_levels[index] = levels_of(carry, floor_level, must_level);
+      end else if (pay) begin
+        debt_d[index] = spent;
+        index_levels[index] = levels_of(spent, floor_level, must_level);
       end else begin
-        debt_d[index] = debt_q[index] + debt_t'(add) - debt_t'(pay);
+        debt_d[index] = kept;
+        index_levels[index] = levels_of(kept, floor_level, must_level);
       end
     end
 
@@ -240,12 +263,12 @@ module lmb_refresh_sc
       levels_d[r].want = 1'b0;
       levels_d[r].must = 1'b0;
       for (int ba = 0; ba < NUM_BA; ba++) begin
-        index_want_d[r][ba] = traffic_en_i && debt_d[r*NUM_BA+ba] >= debt_t'(1);
-        index_must_d[r][ba] = traffic_en_i && debt_d[r*NUM_BA+ba] >= must_level;
-        index_over_d[r][ba] = traffic_en_i && debt_d[r*NUM_BA+ba] > must_level;
-        levels_d[r].may &= debt_d[r*NUM_BA+ba] > floor_level;
-        levels_d[r].want |= index_want_d[r][ba];
-        levels_d[r].must |= index_must_d[r][ba];
+        index_want_d[r][ba] = index_levels[r*NUM_BA+ba].want;
+        index_must_d[r][ba] = index_levels[r*NUM_BA+ba].must;
+        index_over_d[r][ba] = index_levels[r*NUM_BA+ba].over;
+        levels_d[r].may &= index_levels[r*NUM_BA+ba].may;
+        levels_d[r].want |= index_levels[r*NUM_BA+ba].want;
+        levels_d[r].must |= index_levels[r*NUM_BA+ba].must;
       end
     end
   end
