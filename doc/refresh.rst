@@ -178,6 +178,14 @@ A rank is frozen from the cycle after the one in which its SRE is on the
 command port to the cycle before its SRX is. The exit REFab and the extra
 refreshes of a mode change pay nothing. A REFsb pays its own index.
 
+The grant that pays the debt comes from the scheduler's arbitration of our
+own offer in the same cycle, so it arrives late. We therefore form the next
+debt of every index, and its levels, for each outcome from registered state:
+no payment, a payment, and a mode write. The grant then only picks one of
+them, and the debt adder and the level compares stay off the path from the
+offer through the scheduler and back. No cycle is added, and the levels
+still show a payment in the cycle after its grant.
+
 A granted MRW of the refresh mode switches the rank's interval and reloads
 its due-point counter with one interval of the new mode. Debts of at most 0
 restart at 0. A positive debt, which only a rank leaving self-refresh can

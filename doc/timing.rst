@@ -123,9 +123,16 @@ stage are registered from the bounds once more, so that both stages of one
 window open for far longer than that.
 
 The bound registers are placed in each sub-channel block (``lmb_timing_sc``),
-next to the 64 banks they feed. Synthesis keeps the hierarchy and can only
-buffer a net inside one module, and a bound register one level up drove its 64
-banks through a single small inverter (see `Synthesis`_).
+and the nine limits that a bank tracker reads (T_RCD, T_RP, T_RAS, T_RC,
+T_RTP, T_WR and the three auto-precharge sums) are registered once per rank
+and bank group, next to the four banks of that group. Each copy holds the
+bound and both sets of small-limit bits, so a register bit drives four banks
+rather than 64. The ranks read one more copy of every limit. Synthesis keeps
+the hierarchy and maps each module on its own, so a net that leaves a module
+is not buffered, and a single bound register drove its 64 banks through one
+small inverter (see `Synthesis`_). The copies have the same inputs, and Yosys
+would merge them (``opt_merge``), so they carry a ``keep`` attribute. They
+add 5,400 flip-flops to the unit, 2,880 per sub-channel in place of 180.
 
 This stage holds a compare, a multiplexer and an add (for the three sums of the
 auto-precharge rule in `Permissions`_) in series, more than the one wide operation per stage that the rest of the unit
