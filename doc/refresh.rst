@@ -336,7 +336,11 @@ Results
    * - ``dv/unit/refresh`` (three test groups and the flagged case)
      - All pass
    * - ``make synth SYNTH_TOPS=lmb_refresh``, slow corner, before layout
-     - 8,336 cells, worst setup slack +201.6 ps. The worst path runs from
-       ``timing_ok_i`` to ``maint_o.ok`` through the choice of the offered
-       rank. No path runs from ``stat_i`` to ``maint_o``, which before the
-       offer register missed by 101.5 ps
+     - 12,719 cells, worst setup slack +142.7 ps, from ``cmd_i`` into the
+       data-due counters (``quiet_q``). OpenSTA on the same netlist gives
+       +207.8 ps for the worst path into the debt levels (``levels_q``),
+       which runs from ``timing_ok_i`` through the choice of the offered rank
+       and the grant. The same target on the sources that formed the levels
+       behind the grant missed by 89.7 ps on 14 of these
+       endpoints (11,493 cells). No path runs from ``stat_i`` to
+       ``maint_o``

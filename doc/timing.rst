@@ -358,10 +358,22 @@ says otherwise.
      - -442.1 ps
      - 180,237
      - 22,011 um2
+   * - Flag stage, bank limits copied per rank and bank group
+     - +95.7 ps
+     - 188,020
+     - 24,004 um2
 
-In both flag-stage runs every failing endpoint is a bank flag (2,304 and 1,280
-of them). The worst path spends about 1,500 ps in the single inverter that
-drives a bound bit to the 64 banks of a sub-channel and about 630 ps in the
-comparator and flag logic behind it. With the registers one level up, synthesis
-could not buffer that net at all. Inside ``lmb_timing_sc`` it could, but the
-area script left it unbuffered.
+In the two earlier flag-stage runs every failing endpoint is a bank flag
+(2,304 and 1,280 of them). The worst path spends about 1,500 ps in the single
+inverter that drives a bound bit to the 64 banks of a sub-channel and about
+630 ps in the comparator and flag logic behind it. With the registers one
+level up, synthesis could not buffer that net at all. Inside ``lmb_timing_sc``
+it could, but the area script left it unbuffered.
+
+With a copy per rank and bank group no endpoint fails. The worst path now runs
+from ``cfg_i`` (with its 30% input delay) through the bound stage into the
+small-limit bits of the copies, and the worst path between registers has
++1,258.9 ps. The netlist holds all 5,760 copy flip-flops. Hold is not met by
+9.3 ps at WC and 5.9 ps at BC on ``ref_2x_i``, which drives ``ref_2x_q`` with
+no gate between them. That is a port-to-register path with no hold buffering
+before layout.
