@@ -57,22 +57,25 @@ package lmb_refresh_pkg;
     logic            pays;   // a REFab that pays debt
   } offer_t;
 
-  // Only the permission fields of the rank or bank index are read
+  // Only the permission fields of the rank or bank index are read. The function returns
+  // once, at the end, because Verilator loses the coverage count of a case item that returns.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic offer_ok(timing_ok_t ok, offer_t offer, logic [RANK_W-1:0] rank);
+    logic result;
     unique case (offer.cmd)
-      CMD_PREAB: return ok.pre_ab[rank];
-      CMD_PRESB: return ok.pre_sb[{rank, offer.ba}];
-      CMD_REFAB: return ok.ref_ab[rank];
-      CMD_REFSB: return ok.ref_sb[{rank, offer.ba}];
-      CMD_SRE:   return ok.sre[rank];
-      CMD_SRX:   return ok.srx[rank];
-      CMD_PDE:   return ok.pde[rank];
-      CMD_PDX:   return ok.pdx[rank];
-      CMD_MRW:   return ok.mrw[rank];
-      CMD_MPC:   return ok.mpc[rank];
-      default:   return 1'b0;
+      CMD_PREAB: result = ok.pre_ab[rank];
+      CMD_PRESB: result = ok.pre_sb[{rank, offer.ba}];
+      CMD_REFAB: result = ok.ref_ab[rank];
+      CMD_REFSB: result = ok.ref_sb[{rank, offer.ba}];
+      CMD_SRE:   result = ok.sre[rank];
+      CMD_SRX:   result = ok.srx[rank];
+      CMD_PDE:   result = ok.pde[rank];
+      CMD_PDX:   result = ok.pdx[rank];
+      CMD_MRW:   result = ok.mrw[rank];
+      CMD_MPC:   result = ok.mpc[rank];
+      default:   result = 1'b0;
     endcase
+    return result;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -199,10 +199,12 @@ module lmb_refresh_sc
   // a rank leaving self-refresh can have, counts twice in 2x mode and half, rounded up, in
   // 1x mode.
   function automatic debt_t carried(debt_t debt, logic to_2x);
-    if (debt <= 0) return '0;
-    if (!to_2x) return (debt + debt_t'(1)) >>> 1;
-    if (debt > (DEBT_MAX >>> 1)) return DEBT_MAX;
-    return debt <<< 1;
+    debt_t result;
+    if (debt <= 0) result = '0;
+    else if (!to_2x) result = (debt + debt_t'(1)) >>> 1;
+    else if (debt > (DEBT_MAX >>> 1)) result = DEBT_MAX;
+    else result = debt <<< 1;
+    return result;
   endfunction
 
   function automatic index_levels_t levels_of(debt_t debt, debt_t floor_level, debt_t must_level);

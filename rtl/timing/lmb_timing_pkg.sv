@@ -152,22 +152,29 @@ package lmb_timing_pkg;
     return result;
   endfunction
 
+  // The functions below return once, at the end, because Verilator loses the coverage count
+  // of a branch or case item that returns early
+
   // Counter after one cycle, events in slot order. Ages step by 2, so only the upper bits
   // count, and their carry saturates the counter at 4095 whatever its lowest bit.
   function automatic age_t age_next(age_t age, slots_t events);
     logic [AGE_W-1:1] step;
     logic carry;
-    if (events[1]) return AGE_W'(AGE_OFFSET + 1);
-    if (events[0]) return AGE_W'(AGE_OFFSET + 2);
+    age_t result;
     {carry, step} = {1'b0, age[AGE_W-1:1]} + AGE_W'(1);
-    return carry ? AGE_MAX : {step, age[0]};
+    if (events[1]) result = AGE_W'(AGE_OFFSET + 1);
+    else if (events[0]) result = AGE_W'(AGE_OFFSET + 2);
+    else result = carry ? AGE_MAX : {step, age[0]};
+    return result;
   endfunction
 
   // Limit met at an issue slot of cycle n+2, given the flag and the events of cycle n
   function automatic logic met(slots_t flag, slots_t events, close_t close, int issue);
-    if (events[1]) return close[issue][1];
-    if (events[0]) return close[issue][0];
-    return flag[issue];
+    logic result;
+    if (events[1]) result = close[issue][1];
+    else if (events[0]) result = close[issue][0];
+    else result = flag[issue];
+    return result;
   endfunction
 
   // Limit met at both issue slots of cycle n+3, given the age of cycle n and its events
@@ -201,24 +208,26 @@ package lmb_timing_pkg;
   // Permission of one command under one ok_o value
   function automatic logic permitted(timing_ok_t ok, dram_cmd_t cmd);
     logic [BANK_W+RANK_W-1:0] bank;
+    logic result;
     bank = bank_index(cmd);
     case (cmd.cmd)
-      CMD_ACT:   return ok.act[bank];
-      CMD_RD:    return ok.rd[bank];
-      CMD_WR:    return ok.wr[bank];
-      CMD_PRE:   return ok.pre[bank];
-      CMD_PREAB: return ok.pre_ab[cmd.rank];
-      CMD_REFAB: return ok.ref_ab[cmd.rank];
-      CMD_REFSB: return ok.ref_sb[{cmd.rank, cmd.ba}];
-      CMD_SRE:   return ok.sre[cmd.rank];
-      CMD_SRX:   return ok.srx[cmd.rank];
-      CMD_PDE:   return ok.pde[cmd.rank];
-      CMD_PDX:   return ok.pdx[cmd.rank];
-      CMD_PRESB: return ok.pre_sb[{cmd.rank, cmd.ba}];
-      CMD_MRW:   return ok.mrw[cmd.rank];
-      CMD_MPC:   return ok.mpc[cmd.rank];
-      default:   return 1'b1;
+      CMD_ACT:   result = ok.act[bank];
+      CMD_RD:    result = ok.rd[bank];
+      CMD_WR:    result = ok.wr[bank];
+      CMD_PRE:   result = ok.pre[bank];
+      CMD_PREAB: result = ok.pre_ab[cmd.rank];
+      CMD_REFAB: result = ok.ref_ab[cmd.rank];
+      CMD_REFSB: result = ok.ref_sb[{cmd.rank, cmd.ba}];
+      CMD_SRE:   result = ok.sre[cmd.rank];
+      CMD_SRX:   result = ok.srx[cmd.rank];
+      CMD_PDE:   result = ok.pde[cmd.rank];
+      CMD_PDX:   result = ok.pdx[cmd.rank];
+      CMD_PRESB: result = ok.pre_sb[{cmd.rank, cmd.ba}];
+      CMD_MRW:   result = ok.mrw[cmd.rank];
+      CMD_MPC:   result = ok.mpc[cmd.rank];
+      default:   result = 1'b1;
     endcase
+    return result;
   endfunction
 
 endpackage

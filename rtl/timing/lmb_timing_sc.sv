@@ -354,20 +354,17 @@ module lmb_timing_sc
 
   // A rank-level command must also stay clear of any command to its rank in the cycle before
   function automatic logic bypass_clash(dram_cmd_t earlier, dram_cmd_t later);
-    if (earlier.cmd == CMD_NOP || later.cmd == CMD_NOP) return 1'b0;
-    if (is_column(earlier.cmd) && is_column(later.cmd)) return 1'b1;
-    if (earlier.rank != later.rank) return 1'b0;
-    if (earlier.cmd == CMD_ACT && later.cmd == CMD_ACT) return 1'b1;
-    if (is_rank_level(earlier.cmd) || is_rank_level(later.cmd)) return 1'b1;
-    return is_bank_level(
-        earlier.cmd
-    ) && is_bank_level(
-        later.cmd
-    ) && bank_index(
-        earlier
-    ) == bank_index(
-        later
-    );
+    logic clash;
+    if (earlier.cmd == CMD_NOP || later.cmd == CMD_NOP) clash = 1'b0;
+    else if (is_column(earlier.cmd) && is_column(later.cmd)) clash = 1'b1;
+    else if (earlier.rank != later.rank) clash = 1'b0;
+    else if (earlier.cmd == CMD_ACT && later.cmd == CMD_ACT) clash = 1'b1;
+    else if (is_rank_level(earlier.cmd) || is_rank_level(later.cmd)) clash = 1'b1;
+    else begin
+      clash = is_bank_level(earlier.cmd) && is_bank_level(later.cmd) &&
+          bank_index(earlier) == bank_index(later);
+    end
+    return clash;
   endfunction
 
   logic [CMD_SLOTS-1:0] issue_denied;
