@@ -115,8 +115,12 @@ class StandIn:
         self.scrub_rate, self.capacity = 0, 1
         self.cl = 0
         self.read_rate = 0.0  # share of the stand-in's commands to open banks that are RDs
+        self.write_rate = 0.0  # and WRs
+        self.t_wr = 0  # T_WR of the unit's timing set, which the PDE rule reads
         self.last_read = {}  # tCK of the latest RD per (sc, rank)
+        self.last_write = {}
         self.pde_after_read = []  # tCK from the latest RD of the rank to each PDE
+        self.pde_after_write = []
         self.model = RefreshModel(t_refi, postpone, pullin)
         self.checker = Ddr5TimingChecker(LIMITS, {"MODE_2X": int(mode_2x),
                                                   "SAME_BANK": int(mode_2x and same_bank),
@@ -150,7 +154,8 @@ class StandIn:
     def cfg(self):
         s = self.settings
         sc_cfg = {"ref_2x": int(s["mode_2x"]), "ref_sb": int(s["same_bank"]),
-                  "ref_postpone": s["postpone"], "ref_pullin": s["pullin"], "t_refi": s["t_refi"]}
+                  "ref_postpone": s["postpone"], "ref_pullin": s["pullin"], "t_refi": s["t_refi"],
+                  "timing": {"t_wr": self.t_wr}, "timing_prev": {"t_wr": self.t_wr}}
         return L.pack(L.MEM_CFG, {"retired": self.retired, "scrub_rate": self.scrub_rate,
                                   "capacity": self.capacity, "power": self.power, "cl": self.cl,
                                   "sc": [sc_cfg] * NUM_SC})
@@ -342,6 +347,8 @@ class StandIn:
             self.powered_down.add(key)
             if key in self.last_read:
                 self.pde_after_read.append(tck - self.last_read[key])
+            if key in self.last_write:
+                self.pde_after_write.append(tck - self.last_write[key])
         elif name == "PDX":
             self.powered_down.discard(key)
         elif name == "MRW":
@@ -354,7 +361,8 @@ class StandIn:
                 exiting = self.after_srx.get(key) == ["MRW"]
                 assert exiting or max(debts) <= 0, \
                     f"sc{sc} rank{rank}: mode written with debt {debts}"
-                if self.rank_mode[key] and not self.setup:
+                # The MRW after an SRX comes first, so only an awake rank pairs its refreshes
+                if self.rank_mode[key] and not self.setup and not exiting:
                     assert not any(self.parity[key]), \
                         f"sc{sc} rank{rank}: 2x mode left with odd refresh counts {self.parity[key]}"
                 self.model.new_mode(sc, rank, cycle, mode)
@@ -400,8 +408,12 @@ class StandIn:
             return
         bank = self.checker.ranks[sc][rank].banks[bg][ba]
         name = "PRE" if bank.open else "ACT"
-        if bank.open and self.rng.random() < self.read_rate:
-            name = "RD"
+        if bank.open:
+            draw = self.rng.random()
+            if draw < self.read_rate:
+                name = "RD"
+            elif draw < self.read_rate + self.write_rate:
+                name = "WR"
         slot = free[0]
         tck = 4 * (self.cycle + 1) + 2 * slot
         if self.checker.violations(tck, sc, rank, name, bg, ba):
@@ -409,6 +421,8 @@ class StandIn:
         chosen[slot] = {"cmd": L.CMD_CODES[name], "rank": rank, "bg": bg, "ba": ba}
         if name == "RD":
             self.last_read[key] = tck
+        if name == "WR":
+            self.last_write[key] = tck
 
     def _scrub(self):
         valid = int(self.dut.scrub_valid_o.value)
@@ -685,6 +699,60 @@ async def power_down_after_read_data(dut):
     assert len(near) >= 3, f"only {len(near)} PDE came close behind a RD: {gaps[:8]}"
 
 
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def power_down_after_write_data(dut):
+    """No PDE while write data of the rank is on its way: at least T_WR + 1 tCK after its last
+    WR, with a power-down idle time far shorter than that."""
+    bench = await start(dut, SEEDS["power_write"], t_refi=4000, postpone=3, pullin=1)
+    bench.t_wr = bench.checker.limits["T_WR"]
+    bench.write_rate = 0.7
+    bench.act_rate = 0.8
+    bench.power.update(pd_en=1, pd_idle=1)
+    bench.apply()
+    for _ in range(60):
+        bench.busy = [[bench.rng.random() < 0.5 for _ in range(NUM_RANKS)] for _ in range(NUM_SC)]
+        await bench.run(bench.rng.randrange(20, 80))
+    bound = bench.t_wr + 1
+    gaps = sorted(bench.pde_after_write)
+    assert gaps and gaps[0] >= bound, f"PDE {gaps[:1]} tCK after the rank's last WR, at least {bound}"
+    near = [gap for gap in gaps if gap < bound + 40]
+    print(f"power_down_after_write_data: {len(gaps)} PDE after a WR, {len(near)} within 10 cycles of the bound")
+    assert len(near) >= 3, f"only {len(near)} PDE came close behind a WR: {gaps[:8]}"
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def return_after_mode_change(dut):
+    """A rank retired into self-refresh misses a refresh-mode change, and on its return gets
+    SRX, the MRW of MR4 with the new mode, then the exit REFab."""
+    bench = await start(dut, SEEDS["return_mode"], t_refi=400, postpone=3, pullin=2)
+    sleeper = (0, 1)
+    sc, rank = sleeper
+    for step in range(2):
+        await bench.run(bench.rng.randrange(200, 400))
+        bench.set_retired(1 << (2 * sc + rank))
+        bench.busy[sc][rank] = False
+        await bench.until(lambda: sleeper in bench.asleep, 400, f"SRE of {sleeper}")
+        await bench.run(bench.rng.randrange(100, 300))
+        bench.settings["mode_2x"] = not bench.settings["mode_2x"]
+        bench.checker.mode_changing = True
+        bench.apply()
+        want = int(bench.settings["mode_2x"])
+        awake = [key for key in bench.rank_mode if key != sleeper]
+        await bench.until(lambda: all(bench.rank_mode[key] == want for key in awake), 600,
+                          f"change {step} to mode {want}")
+        assert bench.rank_mode[sleeper] != want, "MRW to a rank in self-refresh"
+        await bench.run(bench.rng.randrange(50, 300))
+        bench.set_retired(0)
+        bench.busy[sc][rank] = True
+        await bench.until(lambda: bench.after_srx.get(sleeper) == ["MRW", "REFAB"], 400,
+                          f"exit of {sleeper} with the mode write")
+        await bench.until(lambda: bench.rank_stat["ref_2x"] == 3 * want, 20, "mode of both ranks")
+        bench.checker.mode_changing = False
+        bench.checker.refresh["MODE_2X"] = want
+    await bench.run(500)
+    assert bench.issued.get("SRX", 0) == 2
+
+
 @cocotb.test(timeout_time=60, timeout_unit="ms")
 async def zq_calibration(dut):
     """ZQ start and latch per rank every interval, T_ZQCAL between them, T_ZQLAT after. A due
@@ -779,6 +847,7 @@ GROUPS = {
               "zq_calibration"],
     "sleep": ["retire_and_return_1x", "retire_and_return_2x",
               "power_down_and_idle_self_refresh", "power_down_after_read_data", "scrub_walker"],
+    "returns": ["power_down_after_write_data", "return_after_mode_change"],
 }
 
 
