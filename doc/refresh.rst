@@ -309,6 +309,15 @@ the test if a debt passes ``POSTPONE + 1`` or a REFab takes it below
      - ``pd_idle`` 1 and ``CL`` 60 while the stand-in sends RDs to open banks
        and busy ranks go idle: every PDE at least ``CL`` + 9 tCK after the
        rank's last RD, and several within ten cycles of that bound
+   * - ``power_down_after_write_data``
+     - ``pd_idle`` 1 and ``T_WR`` 108 while the stand-in sends WRs to open
+       banks: every PDE at least ``T_WR`` + 1 tCK after the rank's last WR,
+       and several within ten cycles of that bound
+   * - ``return_after_mode_change``
+     - A rank retired into self-refresh misses two refresh-mode changes in
+       turn. On each return it gets SRX, the MRW of MR4 with the new mode and
+       then the exit REFab. The extra refreshes that pair the 2x counts are only checked for awake
+       ranks, because the MRW comes first after the SRX
    * - ``zq_calibration``
      - ``zq_interval`` 1 while busy ranks refresh at ``must``: alternating
        ZQCal Start and Latch per rank, starts at least 1,024 cycles apart and
@@ -333,8 +342,15 @@ Results
 
    * - Run
      - Result
-   * - ``dv/unit/refresh`` (three test groups and the flagged case)
+   * - ``dv/unit/refresh`` (four test groups and the flagged case)
      - All pass
+   * - Line and branch coverage of the unit tests alone (models built with
+       ``LMB_COVERAGE=1``, report of ``scripts/coverage.py``)
+     - 117 of 120 lines (97.5%) and 124 of 128 branches (96.9%). Not reached:
+       a single-index REFsb in a mode change, a self-refresh entry given up
+       before its SRE, a rank setup ended before its MRW, the idle counter
+       at its limit, the saturation of the debt and of a carried debt, and
+       the default state
    * - ``make synth SYNTH_TOPS=lmb_refresh``, slow corner, before layout
      - 12,719 cells, worst setup slack +142.7 ps, from ``cmd_i`` into the
        data-due counters (``quiet_q``). OpenSTA on the same netlist gives

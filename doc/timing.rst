@@ -328,6 +328,9 @@ Results
      - Stopped on ``IssueSameCycle`` as expected
    * - ``dv/common/test_ddr5_timing.py``
      - 41 tests pass
+   * - Line and branch coverage of the unit tests alone (models built with
+       ``LMB_COVERAGE=1``, report of ``scripts/coverage.py``)
+     - 116 of 116 lines and 48 of 48 branches (100.0%)
 
 No formal proof covers the unit.
 
