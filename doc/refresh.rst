@@ -178,6 +178,14 @@ A rank is frozen from the cycle after the one in which its SRE is on the
 command port to the cycle before its SRX is. The exit REFab and the extra
 refreshes of a mode change pay nothing. A REFsb pays its own index.
 
+The grant that pays the debt comes from the scheduler's arbitration of our
+own offer in the same cycle, so it arrives late. We therefore form the next
+debt of every index, and its levels, for each outcome from registered state:
+no payment, a payment, and a mode write. The grant then only picks one of
+them, and the debt adder and the level compares stay off the path from the
+offer through the scheduler and back. No cycle is added, and the levels
+still show a payment in the cycle after its grant.
+
 A granted MRW of the refresh mode switches the rank's interval and reloads
 its due-point counter with one interval of the new mode. Debts of at most 0
 restart at 0. A positive debt, which only a rank leaving self-refresh can
@@ -301,6 +309,15 @@ the test if a debt passes ``POSTPONE + 1`` or a REFab takes it below
      - ``pd_idle`` 1 and ``CL`` 60 while the stand-in sends RDs to open banks
        and busy ranks go idle: every PDE at least ``CL`` + 9 tCK after the
        rank's last RD, and several within ten cycles of that bound
+   * - ``power_down_after_write_data``
+     - ``pd_idle`` 1 and ``T_WR`` 108 while the stand-in sends WRs to open
+       banks: every PDE at least ``T_WR`` + 1 tCK after the rank's last WR,
+       and several within ten cycles of that bound
+   * - ``return_after_mode_change``
+     - A rank retired into self-refresh misses two refresh-mode changes in
+       turn. On each return it gets SRX, the MRW of MR4 with the new mode and
+       then the exit REFab. The extra refreshes that pair the 2x counts are only checked for awake
+       ranks, because the MRW comes first after the SRX
    * - ``zq_calibration``
      - ``zq_interval`` 1 while busy ranks refresh at ``must``: alternating
        ZQCal Start and Latch per rank, starts at least 1,024 cycles apart and
@@ -325,10 +342,21 @@ Results
 
    * - Run
      - Result
-   * - ``dv/unit/refresh`` (three test groups and the flagged case)
+   * - ``dv/unit/refresh`` (four test groups and the flagged case)
      - All pass
+   * - Line and branch coverage of the unit tests alone (models built with
+       ``LMB_COVERAGE=1``, report of ``scripts/coverage.py``)
+     - 117 of 120 lines (97.5%) and 124 of 128 branches (96.9%). Not reached:
+       a single-index REFsb in a mode change, a self-refresh entry given up
+       before its SRE, a rank setup ended before its MRW, the idle counter
+       at its limit, the saturation of the debt and of a carried debt, and
+       the default state
    * - ``make synth SYNTH_TOPS=lmb_refresh``, slow corner, before layout
-     - 8,336 cells, worst setup slack +201.6 ps. The worst path runs from
-       ``timing_ok_i`` to ``maint_o.ok`` through the choice of the offered
-       rank. No path runs from ``stat_i`` to ``maint_o``, which before the
-       offer register missed by 101.5 ps
+     - 12,719 cells, worst setup slack +142.7 ps, from ``cmd_i`` into the
+       data-due counters (``quiet_q``). OpenSTA on the same netlist gives
+       +207.8 ps for the worst path into the debt levels (``levels_q``),
+       which runs from ``timing_ok_i`` through the choice of the offered rank
+       and the grant. The same target on the sources that formed the levels
+       behind the grant missed by 89.7 ps on 14 of these
+       endpoints (11,493 cells). No path runs from ``stat_i`` to
+       ``maint_o``

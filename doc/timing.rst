@@ -123,9 +123,16 @@ stage are registered from the bounds once more, so that both stages of one
 window open for far longer than that.
 
 The bound registers are placed in each sub-channel block (``lmb_timing_sc``),
-next to the 64 banks they feed. Synthesis keeps the hierarchy and can only
-buffer a net inside one module, and a bound register one level up drove its 64
-banks through a single small inverter (see `Synthesis`_).
+and the nine limits that a bank tracker reads (T_RCD, T_RP, T_RAS, T_RC,
+T_RTP, T_WR and the three auto-precharge sums) are registered once per rank
+and bank group, next to the four banks of that group. Each copy holds the
+bound and both sets of small-limit bits, so a register bit drives four banks
+rather than 64. The ranks read one more copy of every limit. Synthesis keeps
+the hierarchy and maps each module on its own, so a net that leaves a module
+is not buffered, and a single bound register drove its 64 banks through one
+small inverter (see `Synthesis`_). The copies have the same inputs, and Yosys
+would merge them (``opt_merge``), so they carry a ``keep`` attribute. They
+add 5,400 flip-flops to the unit, 2,880 per sub-channel in place of 180.
 
 This stage holds a compare, a multiplexer and an add (for the three sums of the
 auto-precharge rule in `Permissions`_) in series, more than the one wide operation per stage that the rest of the unit
@@ -321,6 +328,9 @@ Results
      - Stopped on ``IssueSameCycle`` as expected
    * - ``dv/common/test_ddr5_timing.py``
      - 41 tests pass
+   * - Line and branch coverage of the unit tests alone (models built with
+       ``LMB_COVERAGE=1``, report of ``scripts/coverage.py``)
+     - 116 of 116 lines and 48 of 48 branches (100.0%)
 
 No formal proof covers the unit.
 
@@ -351,10 +361,22 @@ says otherwise.
      - -442.1 ps
      - 180,237
      - 22,011 um2
+   * - Flag stage, bank limits copied per rank and bank group
+     - +95.7 ps
+     - 188,020
+     - 24,004 um2
 
-In both flag-stage runs every failing endpoint is a bank flag (2,304 and 1,280
-of them). The worst path spends about 1,500 ps in the single inverter that
-drives a bound bit to the 64 banks of a sub-channel and about 630 ps in the
-comparator and flag logic behind it. With the registers one level up, synthesis
-could not buffer that net at all. Inside ``lmb_timing_sc`` it could, but the
-area script left it unbuffered.
+In the two earlier flag-stage runs every failing endpoint is a bank flag
+(2,304 and 1,280 of them). The worst path spends about 1,500 ps in the single
+inverter that drives a bound bit to the 64 banks of a sub-channel and about
+630 ps in the comparator and flag logic behind it. With the registers one
+level up, synthesis could not buffer that net at all. Inside ``lmb_timing_sc``
+it could, but the area script left it unbuffered.
+
+With a copy per rank and bank group no endpoint fails. The worst path now runs
+from ``cfg_i`` (with its 30% input delay) through the bound stage into the
+small-limit bits of the copies, and the worst path between registers has
++1,258.9 ps. The netlist holds all 5,760 copy flip-flops. Hold is not met by
+9.3 ps at WC and 5.9 ps at BC on ``ref_2x_i``, which drives ``ref_2x_q`` with
+no gate between them. That is a port-to-register path with no hold buffering
+before layout.
