@@ -179,14 +179,84 @@ There is no false path, multicycle path or case analysis.
 Timing before layout
 --------------------
 
-``make synth`` times the netlist as it leaves synthesis. There is no wire
-load model and no placement, so a net is loaded only by the pins on it, clocks
-are ideal and nothing is buffered yet. Two effects follow. Slack on logic
-paths is somewhat optimistic, because wires are missing, and a net of high
-fanout looks slower than it will be once it is buffered. Hold slack at a port
-that feeds a register or a macro pin directly is negative by up to the hold
-time of that pin, because the minimum input delay is zero. The flow's hold
-repair adds the delay during layout.
+The area script of ABC leaves high fan-out nets in one of two shapes. Either
+a long chain of ``BUFx2`` cells drives the loads (we have seen 1.2 ns of
+chain on one net), or a single small gate drives all of them (one ``INVx1``
+on the 64 bank trackers of ``lmb_timing``). Neither survives into layout,
+because the flow takes the synthesis buffers out and rebuilds the net, so
+``make synth`` repairs the netlist electrically before it times anything.
+``syn/sta.tcl`` loads ``1_synth.odb``, the database that the floorplan step
+reads, and runs these steps on it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Step
+     - What it does and where the flow does the same
+   * - ``set_dont_use`` with ``DONT_USE_CELLS``
+     - Keeps the platform's excluded cells out of the repair, as the
+       placement steps of the flow do.
+   * - ``remove_buffers``
+     - Removes every buffer that synthesis inserted. The flow does this at
+       the start of timing-driven global placement (and in the floorplan step
+       when ``REMOVE_ABC_BUFFERS`` is set).
+   * - ``buffer_ports``
+     - Puts a ``BUFx2`` on every input and output port, as global placement
+       does unless ``DONT_BUFFER_PORTS`` is set.
+   * - ``repair_design -pre_placement``
+     - Repairs slew, capacitance and fan-out against the library limits
+       (320 ps slew at the slow corner) and buffers each high fan-out net as
+       a tree. The flow runs ``repair_design`` after global placement, where
+       the wires are known. Before placement every pin sits at the origin,
+       and plain ``repair_design`` then only resizes drivers and inserts no
+       buffer at all, so we use its pre-placement mode, which sizes and
+       buffers by load and gain instead of by wire.
+
+No maximum fan-out is set, because neither the flow nor the ASAP7 platform
+sets one, and the library limits are the ones that count. No setup repair is
+run either. The floorplan step of the flow starts with ``repair_timing``
+(unbuffer, size up, swap), which would hide in the figures what the RTL
+must fix, so the slack in the reports is that of the RTL, the area mapping
+and buffered nets. No path is excluded and no exception is added. The report
+gives the cell counts of the synthesized netlist per block, then the counts
+after each step and the run time of the repair.
+
+The repair changes the picture considerably. On the same netlists,
+``make synth`` gave these figures (ps) before and after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 28
+
+   * - Unit
+     - Setup WC, as mapped
+     - Setup WC, repaired
+     - Hold BC, as mapped
+     - Hold BC, repaired
+     - Repair
+   * - ``lmb_link``
+     - 297.9
+     - 627.0
+     - -6.7
+     - 9.6
+     - 21 s, 31,437 cells in, 2,701 buffers inserted in 3,961 nets
+   * - ``lmb_refresh``
+     - -89.7
+     - -47.7
+     - 9.2
+     - 21.0
+     - 13 s, 11,493 cells in, 992 buffers inserted in 1,562 nets
+
+Plain ``repair_design`` before placement gave -8914.6 ps on ``lmb_link``,
+because the enable of the CRC state flops of the transmitter was left on one
+``INVx4`` with no buffer tree. That is why the pre-placement mode is needed.
+
+Clocks stay ideal and there is no wire yet, so slack on logic paths is still
+somewhat optimistic. Hold slack at an input port is now measured through the
+port buffer, and a port that feeds a register or a macro pin directly can
+still show a small negative hold slack, because the minimum input delay is
+zero. The flow's hold repair adds the delay during layout.
 
 Each report lists the cells per block, the worst setup and hold slack per
 clock and corner, the 20 worst setup paths at the slow corner, the worst path

@@ -10,7 +10,7 @@ if {$final} {
   read_spef $::env(RESULTS_DIR)/6_final.spef
   set report [open $::env(REPORTS_DIR)/lmb_sta_final.txt w]
 } else {
-  load_design 1_2_yosys.v 1_synth.sdc
+  load_design 1_synth.odb 1_synth.sdc
 
   # Resets reach every register without buffers before placement, so only
   # data pins are timed here. Recovery and removal are checked after layout.
@@ -87,6 +87,32 @@ emit $report "Cells"
 emit $report [format "  %-12s %8d" total $total]
 foreach unit [lsort [dict keys $counts]] {
   emit $report [format "  %-12s %8d" $unit [dict get $counts $unit]]
+}
+
+# Electrical repair before timing
+# The area script drives a large fan-out through one small gate or a long
+# chain of BUFx2, and the flow rebuilds such nets before it times anything.
+# We remove the synthesis buffers, buffer the ports and repair slew,
+# capacitance and fan-out with the library limits, as placement does. Plain
+# repair_design inserts no buffer while every pin sits at the origin, so its
+# pre-placement mode is used. No setup repair is run.
+if {!$final} {
+  set_dont_use $::env(DONT_USE_CELLS)
+  set repair_start [clock seconds]
+  remove_buffers
+  set unbuffered_cells [llength [get_cells *]]
+  if {![env_var_equals DONT_BUFFER_PORTS 1]} {
+    buffer_ports
+  }
+  repair_design -pre_placement
+  set repair_seconds [expr {[clock seconds] - $repair_start}]
+
+  emit $report ""
+  emit $report "Electrical repair before timing"
+  emit $report [format "  %-24s %8d" "synthesized cells" $total]
+  emit $report [format "  %-24s %8d" "after remove_buffers" $unbuffered_cells]
+  emit $report [format "  %-24s %8d" "after repair_design" [llength [get_cells *]]]
+  emit $report [format "  %-24s %8d" "run time (s)" $repair_seconds]
 }
 
 # Worst slack per clock and corner
