@@ -1,16 +1,27 @@
 // Shared widths, wire formats and unit-to-unit structs of Lucena-MBC
 package lmb_pkg;
 
+  // Layout of a large unit alone builds it smaller through the LMB_LAYOUT_*
+  // defines below. Only make pnr sets them.
+
   // Geometry
+`ifdef LMB_LAYOUT_SUBCHANNELS
+  localparam int unsigned NUM_SC = `LMB_LAYOUT_SUBCHANNELS;
+`else
   localparam int unsigned NUM_SC = 2;
+`endif
   localparam int unsigned NUM_RANKS = 2;
+`ifdef LMB_LAYOUT_BANK_GROUPS
+  localparam int unsigned NUM_BG = `LMB_LAYOUT_BANK_GROUPS;
+`else
   localparam int unsigned NUM_BG = 8;
+`endif
   localparam int unsigned NUM_BA = 4;
   localparam int unsigned BANKS_PER_RANK = NUM_BG * NUM_BA;
   localparam int unsigned BANKS_PER_SC = NUM_RANKS * BANKS_PER_RANK;
   localparam int unsigned SC_W = 1;
   localparam int unsigned RANK_W = 1;
-  localparam int unsigned BG_W = 3;
+  localparam int unsigned BG_W = $clog2(NUM_BG);
   localparam int unsigned BA_W = 2;
   localparam int unsigned BANK_W = BG_W + BA_W;
   localparam int unsigned ROW_W = 18;
@@ -55,12 +66,21 @@ package lmb_pkg;
   localparam int unsigned RREQ_LANES = 4;  // read messages decoded per link cycle
 
   // Buffers
-  localparam int unsigned NUM_TAGS = 128;
-  localparam int unsigned TAG_W = 7;
+`ifdef LMB_LAYOUT_SLOTS
+  localparam int unsigned NUM_SLOTS = `LMB_LAYOUT_SLOTS;
+`else
   localparam int unsigned NUM_SLOTS = 64;
-  localparam int unsigned SLOT_W = 6;
-  localparam int unsigned RDQ_DEPTH = 64;
+`endif
+  // A write queue holds one entry per slot, and a write tag is {1'b0, slot}
+  localparam int unsigned NUM_TAGS = 2 * NUM_SLOTS;
+  localparam int unsigned TAG_W = $clog2(NUM_TAGS);
+  localparam int unsigned SLOT_W = $clog2(NUM_SLOTS);
+  localparam int unsigned RDQ_DEPTH = NUM_SLOTS;
+`ifdef LMB_LAYOUT_WDATA_BITS
+  localparam int unsigned WDATA_ENTRY_W = `LMB_LAYOUT_WDATA_BITS;
+`else
   localparam int unsigned WDATA_ENTRY_W = 512;  // 64 bytes of write data per crossing entry
+`endif
 
   // DDR5 and PHY
   localparam int unsigned PHASES = 4;  // tCK per memory cycle
@@ -71,7 +91,11 @@ package lmb_pkg;
   localparam int unsigned BEAT_DATA_W = 32;
   localparam int unsigned BEAT_ECC_W = 8;
   localparam int unsigned TCK_W = 12;  // timing limits in tCK
+`ifdef LMB_LAYOUT_INIT_ENTRIES
+  localparam int unsigned INIT_ENTRIES = `LMB_LAYOUT_INIT_ENTRIES;
+`else
   localparam int unsigned INIT_ENTRIES = 32;
+`endif
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned WR_DATA_LEAD = 5;  // memory cycles from a WR command to its data at the PHY interface
 
