@@ -82,6 +82,11 @@ foreach cell [get_cells *] {
 }
 emit $report "Snapshot: [string trim [exec cat $::env(LMB_SRC)/snapshot.txt]]"
 emit $report "Top: $top"
+if {[env_var_exists_and_non_empty VERILOG_DEFINES]} {
+  emit $report "Sizes: reduced, [string map {-D ""} $::env(VERILOG_DEFINES)]"
+} else {
+  emit $report "Sizes: full"
+}
 emit $report ""
 emit $report "Cells"
 emit $report [format "  %-12s %8d" total $total]
@@ -99,12 +104,12 @@ foreach unit [lsort [dict keys $counts]] {
 if {!$final} {
   set_dont_use $::env(DONT_USE_CELLS)
   set repair_start [clock seconds]
-  remove_buffers
+  log_cmd remove_buffers
   set unbuffered_cells [llength [get_cells *]]
   if {![env_var_equals DONT_BUFFER_PORTS 1]} {
-    buffer_ports
+    log_cmd buffer_ports
   }
-  repair_design -pre_placement
+  log_cmd repair_design -pre_placement
   set repair_seconds [expr {[clock seconds] - $repair_start}]
 
   emit $report ""
@@ -212,6 +217,7 @@ foreach clock [all_clocks] {
 
 # Sign-off checks after layout
 if {$final} {
+  set routed 0
   set unrouted 0
   foreach net [[ord::get_db_block] getNets] {
     if {[$net getSigType] in {POWER GROUND}} {
@@ -222,12 +228,17 @@ if {$final} {
     }
     if {[$net getWire] eq "NULL"} {
       incr unrouted
+    } else {
+      incr routed
     }
   }
-  set violations 0
-  set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
-  if {[file exists $drc_file]} {
-    set violations [llength [regexp -all -inline -line {^violation type} [exec cat $drc_file]]]
+
+  # The router's own count, from the metrics of the detailed route step
+  set metrics_file $::env(LOG_DIR)/5_2_route.json
+  if {![file exists $metrics_file] ||
+      ![regexp {"detailedroute__route__drc_errors":\s*([0-9]+)} [exec cat $metrics_file] -> violations]} {
+    puts "pnr: $top has no router DRC count in $metrics_file"
+    exit 1
   }
   set negative 0
   foreach corner {WC BC} {
@@ -240,6 +251,7 @@ if {$final} {
     }
   }
   emit $report ""
+  emit $report "Routed nets: $routed"
   emit $report "Unrouted nets: $unrouted"
   emit $report "Router DRC violations: $violations"
   emit $report "Corner and check pairs with negative slack: $negative"
