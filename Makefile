@@ -174,18 +174,36 @@ clean:
 	find . -name __pycache__ -type d -prune -exec rm -rf {} +
 
 # Synthesis, static timing and layout with the OpenROAD flow scripts. Each
-# target times a copy of rtl/ taken when it starts. SYNTH_TOPS lists the tops
-# for make synth (lmb_top, or units such as lmb_phyif one after the other).
+# target works on a copy of rtl/ and syn/ taken when it starts. SYNTH_TOPS lists
+# the tops for make synth (lmb_top, or units such as lmb_phyif one after the
+# other), and PNR_TOPS the units that make pnr lays out one after the other.
 FLOW_HOME ?= /opt/orfs/flow
 SYNTH_TOPS ?= lmb_top
-PNR_TOP ?= lmb_refresh
+PNR_UNITS := lmb_link lmb_pktdec lmb_admit lmb_queues lmb_sched lmb_timing lmb_refresh \
+  lmb_wdata lmb_rdret lmb_phyif lmb_cfg
+PNR_TOPS ?= $(PNR_UNITS)
+ifdef PNR_TOP
+$(error PNR_TOP is replaced by PNR_TOPS, a list of units)
+endif
 ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(LMB_ROOT)/syn/config.mk
+
+# Layout sizes
+# A unit past about 40,000 cells is laid out at a reduced size. Each define
+# sets one size in lmb_pkg, and only make pnr passes them, so the shipped and
+# tested build keeps the full sizes. lmb_pktdec, lmb_phyif and lmb_rdret have
+# no reduced size that lints clean and helps, so they run at full size.
+PNR_SIZES_lmb_queues := LMB_LAYOUT_SUBCHANNELS=1 LMB_LAYOUT_SLOTS=8 LMB_LAYOUT_BANK_GROUPS=2 \
+  LMB_LAYOUT_WDATA_BITS=256
+PNR_SIZES_lmb_sched := LMB_LAYOUT_SUBCHANNELS=1 LMB_LAYOUT_SLOTS=16 LMB_LAYOUT_BANK_GROUPS=2
+PNR_SIZES_lmb_timing := LMB_LAYOUT_SUBCHANNELS=1 LMB_LAYOUT_BANK_GROUPS=2
+PNR_SIZES_lmb_admit := LMB_LAYOUT_SLOTS=16 LMB_LAYOUT_BANK_GROUPS=2
+PNR_SIZES_lmb_cfg := LMB_LAYOUT_SUBCHANNELS=1 LMB_LAYOUT_SLOTS=16 LMB_LAYOUT_INIT_ENTRIES=8
 
 # Copy of the sources with one plain file list per top, macros as blackboxes
 define lmb_snapshot
 	rm -rf $(1) && mkdir -p $(1)/syn
 	cp -r rtl $(1)/rtl
-	cp syn/macros_bb.v syn/constraints.sdc $(1)/syn/
+	cp syn/macros_bb.v syn/constraints.sdc syn/sta.tcl $(1)/syn/
 	date -u '+%Y-%m-%d %H:%M:%S UTC' > $(1)/snapshot.txt
 	for list in $(1)/rtl/*.f; do \
 	  name=$$(basename $$list .f); \
@@ -195,22 +213,45 @@ define lmb_snapshot
 	done
 endef
 
-.PHONY: synth pnr
+.PHONY: synth pnr pnr-table
 
 synth:
 	$(call lmb_snapshot,$(BUILD)/synth/src)
 	@failed=; for top in $(SYNTH_TOPS); do \
 	  $(ORFS) WORK_HOME=$(BUILD)/synth LMB_TOP=$$top LMB_SRC=$(BUILD)/synth/src synth && \
 	  $(ORFS) WORK_HOME=$(BUILD)/synth LMB_TOP=$$top LMB_SRC=$(BUILD)/synth/src \
-	    RUN_SCRIPT=$(LMB_ROOT)/syn/sta.tcl RUN_LOG_NAME_STEM=lmb_sta run || failed="$$failed $$top"; \
+	    RUN_SCRIPT=$(BUILD)/synth/src/syn/sta.tcl RUN_LOG_NAME_STEM=lmb_sta run || failed="$$failed $$top"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "synth: failed:$$failed"; exit 1; fi
 
+# A unit that fails does not stop the ones after it
 pnr:
 	$(call lmb_snapshot,$(BUILD)/pnr/src)
-	$(ORFS) WORK_HOME=$(BUILD)/pnr LMB_TOP=$(PNR_TOP) LMB_SRC=$(BUILD)/pnr/src
-	$(ORFS) WORK_HOME=$(BUILD)/pnr LMB_TOP=$(PNR_TOP) LMB_SRC=$(BUILD)/pnr/src LMB_STAGE=final \
-	  RUN_SCRIPT=$(LMB_ROOT)/syn/sta.tcl RUN_LOG_NAME_STEM=lmb_sta run
+	@failed=; for top in $(PNR_TOPS); do \
+	  $(MAKE) --no-print-directory pnr-unit-$$top || failed="$$failed $$top"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
+
+# One unit on the copy that make pnr took. A reduced build is linted at its
+# sizes first, because the shipped lint sees only the full sizes.
+PNR_SRC = $(BUILD)/pnr/src
+pnr_list = $(PNR_SRC)/rtl/$(patsubst lmb_%,%,$(1)).f
+
+pnr-unit-%:
+	$(if $(PNR_SIZES_$*), \
+	  LMB_ROOT=$(PNR_SRC) $(VERILATOR) --lint-only --quiet-stats -Wall $(addprefix +define+,$(PNR_SIZES_$*)) \
+	    --top-module $* $(PNR_SRC)/rtl/lint_waivers.vlt -f $(call pnr_list,$*) -f $(PNR_SRC)/rtl/sim_models.f && \
+	  LMB_ROOT=$(PNR_SRC) $(SLANG) --quiet -Werror --error-limit=0 $(addprefix -D,$(PNR_SIZES_$*)) \
+	    --top $* -f $(call pnr_list,$*) -f $(PNR_SRC)/rtl/sim_models.f)
+	$(ORFS) WORK_HOME=$(BUILD)/pnr LMB_TOP=$* LMB_SRC=$(PNR_SRC) \
+	  VERILOG_DEFINES="$(addprefix -D,$(PNR_SIZES_$*))"
+	$(ORFS) WORK_HOME=$(BUILD)/pnr LMB_TOP=$* LMB_SRC=$(PNR_SRC) \
+	  VERILOG_DEFINES="$(addprefix -D,$(PNR_SIZES_$*))" LMB_STAGE=final \
+	  RUN_SCRIPT=$(PNR_SRC)/syn/sta.tcl RUN_LOG_NAME_STEM=lmb_sta run
+
+# Layout results of every unit in PNR_TOPS into doc/physical.rst
+pnr-table:
+	$(PYTHON) scripts/pnr_table.py --pnr $(BUILD)/pnr --doc doc/physical.rst $(PNR_TOPS)
 
 # Formal proofs of the replay buffer and the commit boundary, one run per task
 # of every formal/*.sby, FORMAL_JOBS at once. A failed, undecided or timed-out run

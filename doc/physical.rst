@@ -11,30 +11,42 @@ is OpenSTA.
 Running
 -------
 
-Both targets take a copy of ``rtl/``, ``syn/macros_bb.v`` and
-``syn/constraints.sdc`` when they start and work on that copy only, so units
-that are edited during a run do not change under it. The time of the copy is
+Both targets take a copy of ``rtl/``, ``syn/macros_bb.v``,
+``syn/constraints.sdc`` and ``syn/sta.tcl`` when they start and work on that
+copy only, so files that are edited during a run do not change under it. This
+matters for the timing script too, because OpenROAD reads a script as it runs
+it, and an edit in the middle of a run breaks it. The time of the copy is
 written to ``snapshot.txt`` next to it, and every timing report repeats it. The
 file lists of ``rtl/`` are rewritten there into plain lists for the flow, one
 per top, with the RAM simulation models replaced by the blackboxes.
 
-============ ================================== ======================================
-Target       Runs                               Results
-============ ================================== ======================================
-synth        synthesis and timing of every top  ``build/synth/reports/asap7/<top>/base``
-             in ``SYNTH_TOPS`` (default         (``lmb_sta.txt``, ``lmb_sta_paths.txt``,
-             ``lmb_top``)                       ``synth_stat.txt``)
-pnr          the whole flow to a routed block   ``build/pnr/reports/asap7/<top>/base``
-             for ``PNR_TOP`` (default           (``lmb_sta_final.txt`` and the flow's
-             ``lmb_refresh``), then timing with own reports)
-             extracted parasitics
-============ ================================== ======================================
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 40
+
+   * - Target
+     - Runs
+     - Results
+   * - ``synth``
+     - synthesis and timing of every top in ``SYNTH_TOPS`` (default
+       ``lmb_top``)
+     - ``build/synth/reports/asap7/<top>/base`` (``lmb_sta.txt``,
+       ``lmb_sta_paths.txt``, ``synth_stat.txt``)
+   * - ``pnr``
+     - the whole flow to a routed block for every unit in ``PNR_TOPS``
+       (default all eleven), one after the other, then timing with extracted
+       parasitics
+     - ``build/pnr/reports/asap7/<top>/base`` (``lmb_sta_final.txt`` and the
+       flow's own reports), one folder per unit
+   * - ``pnr-table``
+     - ``scripts/pnr_table.py`` on the reports of every unit in ``PNR_TOPS``
+     - the table in `Layout results`_
 
 For example, ``make synth SYNTH_TOPS="lmb_refresh lmb_pktdec"`` synthesizes
-and times two units one after the other, and ``make pnr`` lays out
-``lmb_refresh``. ``FLOW_HOME`` points at the flow scripts
-(``/opt/orfs/flow`` by default). The flow runs with two threads
-(``NUM_CORES``).
+and times two units one after the other, and
+``make pnr PNR_TOPS="lmb_refresh lmb_wdata"`` lays out two units.
+``FLOW_HOME`` points at the flow scripts (``/opt/orfs/flow`` by default). The
+flow runs with two threads (``NUM_CORES``).
 
 Two runs at the same time must not share a build folder, because each one
 replaces the source copy when it starts. Give each its own with ``BUILD``, for
@@ -42,8 +54,10 @@ example ``make synth SYNTH_TOPS=lmb_wdata BUILD=$PWD/build/wdata``. The unit
 figures below were measured that way, two units at a time.
 
 ``make synth`` fails if a top does not synthesize or cannot be timed.
-``make pnr`` fails unless every net is routed, the router reports no DRC
-violation and no setup or hold slack is negative at either corner.
+``make pnr`` fails unless every unit routes with every net routed, the router
+reports no DRC violation and no setup or hold slack is negative at either
+corner. A unit that fails does not stop the units after it, and the target
+names every unit that failed at the end.
 
 Flow settings
 -------------
@@ -252,11 +266,33 @@ Plain ``repair_design`` before placement gave -8914.6 ps on ``lmb_link``,
 because the enable of the CRC state flops of the transmitter was left on one
 ``INVx4`` with no buffer tree. That is why the pre-placement mode is needed.
 
+The repair grows with the netlist a little faster than in proportion. We
+measured it on units alone with ``make synth``, on a shared machine whose load
+average was near 30 in the runs marked as under load.
+
+================ ============= ===================== ==========================
+Unit             Cells in      Buffers inserted      ``repair_design`` time
+================ ============= ===================== ==========================
+``lmb_refresh``  11,493        992                   13 s
+``lmb_link``     31,437        2,701                 21 s (87 s under load)
+``lmb_pktdec``   77,413        8,369                 85 s (364 s under load)
+``lmb_rdret``    158,658       17,922                244 s (under load)
+================ ============= ===================== ==========================
+
+At this rate the 1.42 million cells of ``lmb_top`` should take somewhere
+between 40 and 70 minutes, next to the 75 minutes of its synthesis, so the
+whole design is repaired in one piece. This is an extrapolation, and the
+first whole-design run will give the real figure in its report. OpenROAD
+peaked at 0.65 GB for ``lmb_pktdec``.
+
 Clocks stay ideal and there is no wire yet, so slack on logic paths is still
 somewhat optimistic. Hold slack at an input port is now measured through the
 port buffer, and a port that feeds a register or a macro pin directly can
 still show a small negative hold slack, because the minimum input delay is
 zero. The flow's hold repair adds the delay during layout.
+
+Note that the unit and whole-design figures below were measured before this
+repair was added, on the netlist as mapped, unless a section says otherwise.
 
 Each report lists the cells per block, the worst setup and hold slack per
 clock and corner, the 20 worst setup paths at the slow corner, the worst path
@@ -736,47 +772,190 @@ The mapping of neither unit finished within 40 minutes, so there is no cell
 area for them yet. For scale, ``lmb_rdret`` maps to 27,897 um2 with its 32
 register files and ``lmb_wdata`` to 17,778 um2 with its eight RAM macros.
 
-Layout trial
-------------
+Layout
+------
 
-``make pnr PNR_TOP=lmb_refresh`` was run on a copy of ``rtl/`` taken at
-2026-12-20 13:27:32 UTC, before the register clock and the refresh unit
-changed. The block has no macro. The run took 24 minutes and finished clean.
+``make pnr`` lays out the block unit by unit, because ``lmb_top`` is far
+beyond what the flow routes on our machines (about 30,000 cells an hour, and
+18 GB of memory for 60,000 cells). Every unit runs the stock flow from the
+same ``syn/config.mk`` and ``syn/constraints.sdc``, in its own folder under
+``build/pnr``, and is then timed by ``syn/sta.tcl`` on the routed database
+with parasitics extracted by OpenRCX, propagated clocks and recovery and
+removal checks on.
 
-================================== ==============================
-Result                             Value
-================================== ==============================
-Cells after synthesis              2,029
-Standard cells after layout        2,539
-Die area                           830 um2, 45 % utilization
-Unrouted nets                      0
-Router DRC violations              0 (524 after the first pass)
-Setup slack, WC / BC               458.3 ps / 879.4 ps
-Hold slack, WC / BC                21.9 ps / 4.0 ps
-================================== ==============================
+A unit of up to about 40,000 cells is laid out at full size. A larger one is
+built smaller for layout, with the same RTL. The sizes come from
+``LMB_LAYOUT_*`` defines that ``lmb_pkg`` reads, and only the ``pnr`` target
+passes them (``PNR_SIZES_<top>`` in the Makefile), so the shipped and tested
+build always has the full sizes. Before its layout, a reduced unit is linted
+at its sizes with Verilator ``-Wall`` and slang, the same way ``make lint``
+does at full size, and a lint message fails the unit.
 
-These figures come from ``syn/sta.tcl`` on the final database, with
-propagated clocks, parasitics extracted by OpenRCX and recovery and removal
-checks on. The worst setup path runs from ``traffic_en_i`` into ``req_q``.
-The hold margin at BC is small (4.0 ps), so hold will need watching on the
-larger units.
+================================ ===================================================
+Define                           Effect
+================================ ===================================================
+``LMB_LAYOUT_SUBCHANNELS=1``     one sub-channel (``NUM_SC``)
+``LMB_LAYOUT_BANK_GROUPS=2``     two bank groups, so 8 banks per rank (``NUM_BG``)
+``LMB_LAYOUT_SLOTS=n``           n write slots and n entries per queue, 2n read tags
+``LMB_LAYOUT_INIT_ENTRIES=8``    eight entries of the initialization table
+``LMB_LAYOUT_WDATA_BITS=256``    256-bit entries in the write-data crossing
+================================ ===================================================
+
+The cell counts at layout size below are those of the synthesized netlist
+(the flow's synthesis with the defines, ``synth_stat.txt``). Layout adds
+buffers, hold cells and tap cells to them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 42 14
+
+   * - Unit
+     - Cells, full size
+     - Defines for layout
+     - Cells, layout size
+   * - ``lmb_queues``
+     - 440,947
+     - ``SUBCHANNELS=1``, ``SLOTS=8``, ``BANK_GROUPS=2``, ``WDATA_BITS=256``
+     - 34,460
+   * - ``lmb_timing``
+     - 180,237
+     - ``SUBCHANNELS=1``, ``BANK_GROUPS=2``
+     - 31,323
+   * - ``lmb_sched``
+     - 188,039
+     - ``SUBCHANNELS=1``, ``SLOTS=16``, ``BANK_GROUPS=2``
+     - 15,323
+   * - ``lmb_admit``
+     - 93,378
+     - ``SLOTS=16``, ``BANK_GROUPS=2``
+     - 31,987
+   * - ``lmb_cfg``
+     - 85,632
+     - ``SUBCHANNELS=1``, ``SLOTS=16``, ``INIT_ENTRIES=8``
+     - 44,159
+   * - ``lmb_rdret``
+     - 158,658
+     - none (see below)
+     - 158,658
+   * - ``lmb_pktdec``
+     - 77,413
+     - none (see below)
+     - 77,413
+   * - ``lmb_phyif``
+     - 52,967
+     - none (see below)
+     - 52,967
+   * - ``lmb_wdata``
+     - 32,051
+     - none
+     - 32,051
+   * - ``lmb_link``
+     - 31,437
+     - none
+     - 31,437
+   * - ``lmb_refresh``
+     - 11,493
+     - none
+     - 11,493
+
+The full-size counts of ``lmb_rdret``, ``lmb_pktdec``, ``lmb_link`` and
+``lmb_refresh`` come from ``make synth`` of this version, those of
+``lmb_timing`` and ``lmb_wdata`` from the re-timed units above, and the others
+from the whole-design run. The write-data crossing of the queues is narrowed
+to 256 bits, because its two 512-bit FIFOs alone hold 24,000 of the 61,092
+cells that the other three defines leave.
+
+A reduced layout places and routes the same logic at a smaller fan-out, so it
+does not show every full-size problem. For example, each limit bit of
+``lmb_timing`` drives 16 bank trackers at layout size instead of 64.
+
+Three units cannot reach 40,000 cells through the package alone.
+
+- ``lmb_rdret`` is made of fixed-size parts: the two sub-channel crossings
+  and read captures (77,000 cells together), the packer and the
+  reassembly. Halving the tags (``SLOTS=32``) still leaves 146,216 cells, and
+  one sub-channel does not lint, because the reassembly names sub-channel 1
+  by constant. It is laid out at full size, which the machine's memory is
+  not expected to allow.
+- ``lmb_pktdec`` scales with the flit width and its four read lanes. The
+  lane count is a package parameter, but two assertions of
+  ``lmb_pktdec_rd`` spell out four lanes in literals, so a smaller count does
+  not lint. It is laid out at full size.
+- ``lmb_phyif`` is almost all beat timelines of the two sub-channels (24,000
+  cells each), and the initialization sequencer takes the sub-channel from a
+  fixed bit of its four target bits, so one sub-channel does not lint. Eight
+  table entries save only 742 cells. It is laid out at full size.
+
+``lmb_cfg`` stays a little above 40,000 cells, because its bank-group map
+registers are written out for three bank-group bits, so ``BANK_GROUPS`` is
+not available to it.
+
+Every unit uses a core utilization of 40 % and a placement density of 0.55,
+unless it has its own ``CORE_UTILIZATION.<top>`` or ``PLACE_DENSITY.<top>``
+line in ``syn/config.mk``. Two units are limited by their pins rather than
+their cells, because the pin placer needs a die perimeter that holds every
+pin.
+
+=============== ======= ============== =========== ================================
+Unit            Pins    Cell area      Utilization Perimeter at 40 %, needed
+=============== ======= ============== =========== ================================
+``lmb_refresh`` 3,366   1,260 um2      15 %        240 um, 323 um
+``lmb_sched``   4,192   1,624 um2      10 %        271 um, about 412 um
+=============== ======= ============== =========== ================================
+
+The figures of ``lmb_sched`` are those at layout size, estimated from the
+pin pitch that the placer reported for ``lmb_refresh``. The other units fit
+their pins at 40 %.
+
+Hold is repaired by the flow itself. The clock tree step runs
+``repair_timing`` for setup and hold once the tree is built, and the global
+route step runs it again with the parasitics of the global route.
+``syn/config.mk`` sets neither ``SKIP_CTS_REPAIR_TIMING`` nor
+``SKIP_INCREMENTAL_REPAIR``, and ``HOLD_SLACK_MARGIN`` keeps its default of 0,
+so hold is repaired up to zero slack at both corners. In the full-size layout
+of ``lmb_link`` this repair ran and failed, as described in `Layout results`_.
+
+Layout results
+--------------
+
+The table is written by ``make pnr-table``, which runs
+``scripts/pnr_table.py`` on the reports of every unit in ``PNR_TOPS``. It
+takes the worst slack per clock and corner, the routed and unrouted nets from
+``lmb_sta_final.txt``, the router's DRC count from the metrics of the detailed
+route step, and the standard cells, macros and cell area from the metrics of
+the final report. A unit whose run did not finish, or whose reports are
+missing or do not parse, fails the script by name, and the table is then left
+as it was.
+
+.. Generated by scripts/pnr_table.py (make pnr-table) from the reports of make pnr. Edit the script, not the table.
+
+.. End of the table generated by scripts/pnr_table.py
+
+The full-size layout of ``lmb_link`` (source copy 2026-12-21 09:39:23 UTC)
+placed cleanly and then stopped in the clock tree step. Its hold repair found
+3,721 endpoints with hold violations, the worst at -412.8 ps, inserted 7,529
+hold buffers and stopped at the resizer's buffer limit (``RSZ-0060``). The
+failing endpoints are registers fed straight from input ports
+(``u_rx.in_flit_q``, ``u_tx.u_rsp_queue.mem_q``) and the reset removal checks
+of ``u_tx.timer_q``. The cause lies in the port constraints. A minimum input
+delay of 0 counts from the ideal clock edge, while after clock tree synthesis
+the capturing register sees the clock one insertion delay later, so every
+such path is short by about the insertion delay. Before placement the clocks
+are ideal and the same paths met hold. The run has no table row, because it
+did not finish.
 
 What has not been run
 ---------------------
 
-- A mapped netlist of ``lmb_timing``, ``lmb_queues`` and ``lmb_sched`` on
-  their own. Their final ABC mapping ran past 40 minutes with the flattened
-  speed script and was stopped. Their figures come from the whole-design run
-  above.
-- Synthesis of the second stage of rank maintenance and of the scrub walker.
-- A second run of the units whose sources changed after their run in the
-  table, which are ``lmb_wdata`` and ``lmb_rdret``.
-- Layout of any unit with macros, and of any unit above 2,100 cells. At about
-  30,000 cells an hour and 18 GB for 60,000 cells, the larger units need a
-  quiet machine, and ``lmb_pktdec`` and ``lmb_admit`` will need
-  ``CORE_UTILIZATION`` and ``PLACE_DENSITY`` set for them.
-- The fast-corner hold check after layout, which is where the port hold
-  figures above are settled.
+- A mapped netlist of ``lmb_timing``, ``lmb_queues`` and ``lmb_sched`` at full
+  size on their own. Their final ABC mapping ran past 40 minutes with the
+  flattened speed script and was stopped. Their figures come from the
+  whole-design run above.
+- Synthesis of the whole design with the electrical repair before timing.
+- Layout of every unit except ``lmb_refresh`` and the full-size ``lmb_link``
+  (see `Layout results`_). ``lmb_rdret``, ``lmb_pktdec`` and ``lmb_phyif``
+  have no reduced size below 40,000 cells, and at full size ``lmb_rdret`` is
+  expected to need more memory than the machine has.
 - The gate-level checks that sign-off also asks for (a top-level test on the
   synthesized netlist and reset from X in Icarus).
 

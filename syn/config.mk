@@ -42,8 +42,15 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION ?= 40
+# A unit that needs its own utilization or density gets a line here, with its
+# reason. These two are limited by their pins, not their cells: the die
+# perimeter must hold every pin, and at 40 % lmb_refresh (3,366 pins) gets
+# 240 um where it needs 323 um, and lmb_sched at layout size (4,192 pins on
+# 1,624 um2 of cells) gets 271 um where it needs about 412 um.
+CORE_UTILIZATION.lmb_refresh = 15
+CORE_UTILIZATION.lmb_sched = 10
+export CORE_UTILIZATION ?= $(or $(CORE_UTILIZATION.$(LMB_TOP)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY ?= 0.55
+export PLACE_DENSITY ?= $(or $(PLACE_DENSITY.$(LMB_TOP)),0.55)
 export MACRO_PLACE_HALO = 2 2
