@@ -95,7 +95,7 @@ Flow settings
    * - ``GDS_ALLOW_EMPTY``
      - ``fake.*``, because the macros have no layout
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
-     - 40 % and 0.55, a starting point for unit trials
+     - 40 % and 0.55, with the per-unit values of `Layout`_
 
 With the default script (no ``-noabc``), ``lmb_pktdec`` took 8 minutes,
 ``lmb_admit`` 21, and the early ABC pass over ``lmb_wdata`` was stopped after
