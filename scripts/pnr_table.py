@@ -40,8 +40,12 @@ def read_metric(path, key):
 
 
 def last_step(logs):
-    reached = [step for step in STEPS if (logs / f"{step}.log").is_file()]
-    return reached[-1] if reached else "none"
+    finished = [step for step in STEPS if (logs / f"{step}.log").is_file()]
+    unfinished = [step for step in STEPS if (logs / f"{step}.tmp.log").is_file()]
+    text = f"last step logged: {finished[-1] if finished else 'none'}"
+    if unfinished:
+        text += f", {unfinished[-1]} running or stopped"
+    return text
 
 
 def line_value(text, label, pattern, name):
@@ -84,7 +88,7 @@ def unit_result(pnr, platform, variant, unit):
     reports = pnr / "reports" / platform / unit / variant
     results = pnr / "results" / platform / unit / variant
     if not (results / "6_final.odb").is_file():
-        raise ReportError(f"run did not finish, no 6_final.odb (last step logged: {last_step(logs)})")
+        raise ReportError(f"run did not finish, no 6_final.odb ({last_step(logs)})")
     sta = reports / "lmb_sta_final.txt"
     if not sta.is_file():
         raise ReportError("no lmb_sta_final.txt, the timing after layout did not run")
