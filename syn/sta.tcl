@@ -10,7 +10,7 @@ if {$final} {
   read_spef $::env(RESULTS_DIR)/6_final.spef
   set report [open $::env(REPORTS_DIR)/lmb_sta_final.txt w]
 } else {
-  load_design 1_2_yosys.v 1_synth.sdc
+  load_design 1_synth.odb 1_synth.sdc
 
   # Resets reach every register without buffers before placement, so only
   # data pins are timed here. Recovery and removal are checked after layout.
@@ -82,11 +82,42 @@ foreach cell [get_cells *] {
 }
 emit $report "Snapshot: [string trim [exec cat $::env(LMB_SRC)/snapshot.txt]]"
 emit $report "Top: $top"
+if {[env_var_exists_and_non_empty VERILOG_DEFINES]} {
+  emit $report "Sizes: reduced, [string map {-D ""} $::env(VERILOG_DEFINES)]"
+} else {
+  emit $report "Sizes: full"
+}
 emit $report ""
 emit $report "Cells"
 emit $report [format "  %-12s %8d" total $total]
 foreach unit [lsort [dict keys $counts]] {
   emit $report [format "  %-12s %8d" $unit [dict get $counts $unit]]
+}
+
+# Electrical repair before timing
+# The area script drives a large fan-out through one small gate or a long
+# chain of BUFx2, and the flow rebuilds such nets before it times anything.
+# We remove the synthesis buffers, buffer the ports and repair slew,
+# capacitance and fan-out with the library limits, as placement does. Plain
+# repair_design inserts no buffer while every pin sits at the origin, so its
+# pre-placement mode is used. No setup repair is run.
+if {!$final} {
+  set_dont_use $::env(DONT_USE_CELLS)
+  set repair_start [clock seconds]
+  log_cmd remove_buffers
+  set unbuffered_cells [llength [get_cells *]]
+  if {![env_var_equals DONT_BUFFER_PORTS 1]} {
+    log_cmd buffer_ports
+  }
+  log_cmd repair_design -pre_placement
+  set repair_seconds [expr {[clock seconds] - $repair_start}]
+
+  emit $report ""
+  emit $report "Electrical repair before timing"
+  emit $report [format "  %-24s %8d" "synthesized cells" $total]
+  emit $report [format "  %-24s %8d" "after remove_buffers" $unbuffered_cells]
+  emit $report [format "  %-24s %8d" "after repair_design" [llength [get_cells *]]]
+  emit $report [format "  %-24s %8d" "run time (s)" $repair_seconds]
 }
 
 # Worst slack per clock and corner
@@ -186,6 +217,7 @@ foreach clock [all_clocks] {
 
 # Sign-off checks after layout
 if {$final} {
+  set routed 0
   set unrouted 0
   foreach net [[ord::get_db_block] getNets] {
     if {[$net getSigType] in {POWER GROUND}} {
@@ -196,12 +228,17 @@ if {$final} {
     }
     if {[$net getWire] eq "NULL"} {
       incr unrouted
+    } else {
+      incr routed
     }
   }
-  set violations 0
-  set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
-  if {[file exists $drc_file]} {
-    set violations [llength [regexp -all -inline -line {^violation type} [exec cat $drc_file]]]
+
+  # The router's own count, from the metrics of the detailed route step
+  set metrics_file $::env(LOG_DIR)/5_2_route.json
+  if {![file exists $metrics_file] ||
+      ![regexp {"detailedroute__route__drc_errors":\s*([0-9]+)} [exec cat $metrics_file] -> violations]} {
+    puts "pnr: $top has no router DRC count in $metrics_file"
+    exit 1
   }
   set negative 0
   foreach corner {WC BC} {
@@ -214,6 +251,7 @@ if {$final} {
     }
   }
   emit $report ""
+  emit $report "Routed nets: $routed"
   emit $report "Unrouted nets: $unrouted"
   emit $report "Router DRC violations: $violations"
   emit $report "Corner and check pairs with negative slack: $negative"
