@@ -47,3 +47,7 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# Port delays after clock tree synthesis, taken from the clock pin of the
+# register behind each port (syn/port_clock.tcl)
+export PRE_CTS_TCL = $(LMB_ROOT)/syn/port_clock.tcl
