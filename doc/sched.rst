@@ -6,8 +6,8 @@ commands. Every memory cycle it may issue two commands per sub-channel, one in
 tCK phase 0 and one in phase 2, and at most one of them is a column command.
 We pick one column command among the row hits and one ACT or PRE among the
 other banks, or the maintenance command offered by ``lmb_refresh`` in place
-of the latter, and register both into ``cmd_o``. The pick takes two cycles,
-described under `Pipeline`_. The two sub-channels are independent copies of
+of the latter, and register both into ``cmd_o``. The pick takes three cycles
+after the read or write mode is chosen, described under `Pipeline`_. The two sub-channels are independent copies of
 ``lmb_sched_sc``, which keeps its open-row table in ``lmb_sched_bank`` and its
 command checks in ``lmb_sched_check``.
 
@@ -34,9 +34,11 @@ or slot 0 when there is no column command.
 Pipeline
 --------
 
-Stage two is split over two memory cycles, so that each holds one tree: the
-candidate stage has the read or write choice and its ready reduction, the pick
-stage has the priority pick.
+Stage two is split over three memory cycles, after the read or write mode has
+been registered, so that each cycle holds one wide mux or compare tree. The
+candidate stage chooses the class and orders the candidates, the pick stage
+looks up their permissions and takes the best one, and the issue stage checks
+that pick against the permissions of its own slot and builds the command.
 
 .. list-table::
    :header-rows: 1
@@ -44,52 +46,107 @@ stage has the priority pick.
 
    * - Cycle
      - Work
+   * - *t* - 1
+     - Mode stage. We decide whether reads or writes are served (see
+       `Read and write mode`_) and register the mode once per entry, so that
+       no single register drives every candidate.
    * - *t*
      - Candidate stage. For every entry of the class being served that is its
        bank's winner, we register whether it is a column candidate or an ACT
-       or PRE candidate, from the bank state in the queue, and its rank
-       level: a scrub read lowest, then the QoS classes, then the same
-       classes overdue.
+       or PRE candidate, from the bank state in the queue, its bank, and which
+       other entries outrank it. An entry outranks another when its rank level
+       is higher (a scrub read lowest, then the QoS classes, then the same
+       classes overdue), or when the levels are equal and it is older.
    * - *t* + 1
-     - Pick stage. Each candidate is checked against ``timing_ok_i`` for both
-       slots of cycle *t* + 2, the bypass rules against ``cmd_o``, the holds of
-       maintenance, the yield (see `Maintenance commands`_) and, for a write,
-       the ready level of its slot. We take the highest rank level present
-       and the oldest entry in it, place the commands in their slots and
-       register them.
+     - Pick stage. Each candidate is checked against ``timing_ok_i``, the
+       holds of maintenance, the yield (see `Maintenance commands`_), the
+       picks waiting in the issue stage and, for a write, the ready level of
+       its slot. We take the candidate that no other candidate outranks, once
+       among the column candidates and once among the ACT and PRE candidates,
+       and register both picks as one-hot vectors.
    * - *t* + 2
+     - Issue stage. We read the picked entries from the queues, form the
+       burst, check both picks against ``timing_ok_i`` for both slots of cycle
+       *t* + 3 and against the bypass rules, add the maintenance offer or an
+       idle precharge, place the commands in their slots and register them.
+   * - *t* + 3
      - The commands are on ``cmd_o``, and ``s2q_o`` reports them to the queues
        from the same register. The queues and the bank table take them at
        the end of the cycle.
 
-A winner registered by stage one at the start of cycle *t* can therefore be
-on ``cmd_o`` in cycle *t* + 2, and the queues see the command in that same
-cycle. Queue state, the bank table and ``timing_ok_i`` all count the commands
-on ``cmd_o`` up to the cycle before, so the two stages must cover the rest:
+The registers between the stages are listed below. Every one of them is reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Register
+     - Stage
+     - Contents
+   * - ``mode_q``
+     - mode
+     - Writes are served, one copy per entry
+   * - ``col_cand_q``, ``row_cand_q``
+     - candidate
+     - Column candidates and ACT or PRE candidates, one bit per entry
+   * - ``cand_bank_q``, ``cand_open_q``, ``cand_scrub_q``, ``cand_write_q``
+     - candidate
+     - Bank, bank open, scrub read and class of each entry (the class again
+       one copy per entry)
+   * - ``beaten_q``
+     - candidate
+     - ``beaten_q[i][j]`` is set when entry *j* outranks entry *i*
+   * - ``pend_col_rd_q``, ``pend_col_wr_q``, ``pend_row_rd_q``, ``pend_row_wr_q``
+     - pick
+     - The column pick and the ACT or PRE pick, one-hot, per class
+   * - ``cmd_q``, ``dec_q``
+     - issue
+     - Commands on ``cmd_o`` and the decisions reported on ``s2q_o``
+
+``timing_ok_i`` during cycle *n* permits an issue in cycle *n* + 1 and counts the
+commands on ``cmd_o`` up to cycle *n* - 1. The issue stage is the cycle before
+its commands are on ``cmd_o``, so it reads exactly the permissions that apply to
+them and checks the bypass rules against ``cmd_o`` as before. Every limit is
+therefore met exactly. The pick stage reads ``timing_ok_i`` one cycle earlier,
+so for its picks the permissions are one cycle early: they count neither the
+commands on ``cmd_o`` nor the picks in the issue stage. Against the picks in
+the issue stage it applies the bypass rules (they will be on ``cmd_o`` in the
+cycle before its own picks). Against ``cmd_o`` it keeps out only what the
+issue stage would refuse anyway, a column command to the bank group of a
+column command and an ACT to the bank group of an ACT, because T_CCD_L and
+T_RRD_L are longer than 8 tCK. A pick that the issue stage refuses is dropped,
+and the entry becomes a candidate again two cycles later.
+
+Queue state, the bank table and ``timing_ok_i`` count the commands on ``cmd_o``
+up to the cycle before, so the stages cover the rest:
 
 * The candidate stage leaves out every entry of a bank that has a command on
-  ``cmd_o`` now, because its queue state does not show that command yet. A
-  rank-level command leaves out the whole rank.
+  ``cmd_o`` now or a pick in the issue stage, because its queue state does not
+  show that command yet. A rank-level command leaves out the whole rank.
 * The pick stage leaves out the banks that have a command on ``cmd_o`` in its
-  own cycle, which are the decisions of the cycle before. An entry picked in
-  one cycle is therefore never picked again in the next from a stale
-  candidate, and its remaining bursts become candidates again once the queue
-  has counted the first.
-* Permissions are read in the pick stage for the slot the command issues in,
-  so every limit is met exactly. A permission that is only reached in cycle
-  *t* + 2 costs no cycle, because the candidate stage does not look at
-  ``timing_ok_i``.
+  own cycle (an idle precharge or a maintenance command decided in the cycle
+  before) and the banks of the picks in the issue stage, which are its own
+  picks of the cycle before.
+* The issue stage reads the picked entries as the queues hold them in its own
+  cycle. No command of their banks can be on its way, so the entries are the
+  same ones that the candidate stage saw.
 
-Two commands to one bank are thus at least three memory cycles (12 tCK)
-apart. The shortest same-bank limit at the reset timing is T_CCD_L (11 tCK),
-so this costs nothing there.
+Two commands to one bank are thus at least four memory cycles (16 tCK) apart.
+
+A command is on ``cmd_o`` one cycle later than with a two-cycle stage two, and a
+command that waits for a limit issues one cycle after the limit allows,
+because the pick stage sees the permission a cycle early. Neither costs
+throughput. Every cycle still picks one column command and one ACT or PRE, and
+back-to-back column commands to different bank groups are not delayed, because
+the limit between them is first counted by the issue stage.
 
 For example, an ACT in slot 0 is on ``cmd_o`` in cycle 10. The queue sets the
 hit bits of the bank's entries at the end of cycle 10, stage one registers a
 row hit as the bank's winner at the end of cycle 11, and the candidate stage
 registers it at the end of cycle 12. With T_RCD = 36 the first RD may issue in
-slot 0 of cycle 19, so the pick stage, which sees the candidate from cycle 13
-on, picks it in cycle 18, when ``timing_ok_i`` first permits cycle 19.
+slot 0 of cycle 19, and ``timing_ok_i`` first permits it in cycle 18. The pick
+stage picks it then, the issue stage finds it permitted for both slots of
+cycle 20, and the RD is on ``cmd_o`` in slot 0 of cycle 20.
 
 A request of up to 256 bytes is one entry. It issues one burst per 64-byte
 half that it touches, lowest half first: BL16 when both sectors of the half
@@ -167,9 +224,10 @@ maintenance unit (see the maintenance document), which offers at most one of
 them per cycle on ``maint_i`` and holds ranks and bank indexes with
 ``rank_hold`` and ``bank_hold``. When the offer is valid and its ``ok`` bit is
 set for either slot, we register a yield for its rank, and from the next
-cycle on the pick stage gives that rank no column command, ACT, PRE or idle
-precharge. The offer is granted only while the yield of its rank is set, so
-its permission bits never reach the pick. The yield is decided from the
+cycle on the pick and issue stages give that rank no column command, ACT, PRE
+or idle precharge. The issue stage drops a pick of the rank that it holds.
+The offer is granted only while the yield of its rank is set, so its
+permission bits never reach the pick. The yield is decided from the
 offer and permission of the previous cycle, and the grant costs one cycle for
 it.
 
@@ -185,7 +243,8 @@ command on ``cmd_o``.
 
 A granted command goes into slot 0 when its ``ok`` bit for slot 0 is set, else
 slot 1, and ``stat_o.grant`` is raised in the same cycle. The column command
-of that cycle takes the other slot when its permission allows, else it waits.
+of that cycle takes the other slot when its permission allows, else it is
+dropped and picked again later.
 The grant does not depend on the pick, so it reaches ``lmb_refresh`` from
 registers through a few gates. A granted command is a rank-level command, so
 the rank gets nothing else in that cycle and, through the bypass rules, in the
@@ -260,12 +319,16 @@ Limitations
   its self-refresh entry can take a thousand cycles or more.
 * At most one ACT or PRE is issued per cycle, even when both slots are free.
 * The auto-precharge decision looks only at queued entries of the same class.
-* The pick stage looks up the permissions of every candidate ahead of the
-  pick tree, then forms the burst and places the slots, in front of the
-  ``cmd_o`` register.
-* Two commands to one bank are at least three memory cycles apart. With a
-  same-bank limit programmed below 12 tCK, back-to-back bursts of a multi-burst
-  request lose up to one cycle.
+* The pick stage works on permissions one cycle early. A pick that the issue
+  stage refuses, for example an ACT that T_FAW holds back, leaves its command
+  slot empty, and the pick stage of that cycle has already kept a second
+  column or a second ACT of the rank out behind it.
+* A command that waits for a limit issues one memory cycle after the limit
+  allows it.
+* Two commands to one bank are at least four memory cycles apart. With a
+  same-bank limit programmed below 16 tCK, back-to-back bursts of a multi-burst
+  request lose up to one cycle, and at the reset timing (T_CCD_L of 11 tCK) a
+  stream of row hits to a single bank fills at most half of the data bus.
 * An idle precharge is decided from idle counters that count the commands on
   ``cmd_o``, and issues two cycles after the bank has reached ``PAGE_POLICY``
   idle cycles at the earliest.

@@ -115,19 +115,15 @@ package lmb_sched_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Rank levels of a candidate, lowest first: a scrub read, then QoS classes 0 to 3, then
+  // Rank level of a candidate, lowest first: a scrub read, then QoS classes 0 to 3, then
   // the same four classes overdue
   localparam int unsigned CLASSES = 4;
-  localparam int unsigned LEVELS = 2 * CLASSES + 1;
+  localparam int unsigned LEVEL_W = 4;
 
-  function automatic logic [LEVELS-1:0] rank_level(logic scrub, logic overdue,
-                                                   logic [1:0] class_index);
-    logic [LEVELS-1:0] level;
-    logic [3:0] index;
-    index = scrub ? 4'd0 : 4'd1 + 4'(class_index) + (overdue ? 4'(CLASSES) : 4'd0);
-    level = '0;
-    level[index] = 1'b1;
-    return level;
+  function automatic logic [LEVEL_W-1:0] rank_level(logic scrub, logic overdue,
+                                                    logic [1:0] class_index);
+    if (scrub) return '0;
+    return LEVEL_W'(1) + LEVEL_W'(class_index) + (overdue ? LEVEL_W'(CLASSES) : '0);
   endfunction
 
 endpackage

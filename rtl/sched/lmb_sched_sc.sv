@@ -1,9 +1,10 @@
-// Command scheduler of one sub-channel. Stage two of the pick runs over two cycles. The
-// first registers, per queued entry, whether its bank state lets it take a column command
-// or an ACT or PRE, and its rank level. The second checks those candidates against the
-// timing permissions of the slot they would issue in and against the commands on cmd_o,
-// picks one column command and one ACT or PRE, or the maintenance command offered instead
-// of the latter, and registers them into the two command slots of the next cycle.
+// Command scheduler of one sub-channel. The read or write mode is registered a cycle ahead,
+// then stage two of the pick runs over three cycles. The candidate stage registers, per
+// entry of the class being served, whether it can take a column command or an ACT or PRE,
+// its bank and which other entries outrank it. The pick stage chooses one column and one
+// row candidate on the permissions of the cycle before, and the issue stage checks the two
+// picks against the permissions of their own slot and the commands on cmd_o, adds the
+// maintenance offer or an idle precharge and registers the commands.
 `include "lmb_assert.svh"
 
 module lmb_sched_sc
@@ -34,6 +35,7 @@ module lmb_sched_sc
 );
 
   localparam int unsigned RANK_BANKS = BANKS_PER_RANK;
+  localparam int unsigned GROUPS = NUM_RANKS * NUM_BG;
 
   // Requests admitted just before a retirement can still wait in the push buffers of
   // admission (four reads and four write slots per sub-channel). Reads leave them only
@@ -44,7 +46,7 @@ module lmb_sched_sc
   localparam int unsigned SETTLE = 8;
   localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
 
-  // Decisions of the pick stage that the queues and the bank table take a cycle later
+  // Decisions of the issue stage that the queues and the bank table take a cycle later
   typedef struct packed {
     logic                  col_valid;
     logic                  col_write;
@@ -72,29 +74,42 @@ module lmb_sched_sc
 
   // Commands on cmd_o now. A PRE also holds off the next cycle's PREs to its rank, because
   // two PREs in adjacent command slots are only 2 tCK apart and T_PPD may be longer.
-  logic col_now;
-  logic [NUM_RANKS-1:0] act_now, rank_now, pre_now;
+  logic col_now, col_write_now;
+  logic [NUM_RANKS-1:0] act_now, rank_now, pre_now, rank_cmd_now;
   logic [BANKS_PER_SC-1:0] bank_now;
+  logic [GROUPS-1:0] col_group_now, act_group_now;
 
   always_comb begin
-    col_now  = 1'b0;
-    act_now  = '0;
-    pre_now  = '0;
-    rank_now = '0;
-    bank_now = '0;
+    col_now       = 1'b0;
+    col_write_now = 1'b0;
+    act_now       = '0;
+    pre_now       = '0;
+    rank_now      = '0;
+    rank_cmd_now  = '0;
+    bank_now      = '0;
+    col_group_now = '0;
+    act_group_now = '0;
     for (int s = 0; s < CMD_SLOTS; s++) begin
       unique case (cmd_q[s].cmd)
         CMD_NOP: ;
         CMD_ACT, CMD_RD, CMD_WR, CMD_PRE: begin
           bank_now[{cmd_q[s].rank, cmd_q[s].bg, cmd_q[s].ba}] = 1'b1;
           rank_now[cmd_q[s].rank] = 1'b1;
-          if (cmd_q[s].cmd == CMD_ACT) act_now[cmd_q[s].rank] = 1'b1;
+          if (cmd_q[s].cmd == CMD_ACT) begin
+            act_now[cmd_q[s].rank] = 1'b1;
+            act_group_now[{cmd_q[s].rank, cmd_q[s].bg}] = 1'b1;
+          end
           if (cmd_q[s].cmd == CMD_PRE) pre_now[cmd_q[s].rank] = 1'b1;
-          if (cmd_q[s].cmd == CMD_RD || cmd_q[s].cmd == CMD_WR) col_now = 1'b1;
+          if (cmd_q[s].cmd == CMD_RD || cmd_q[s].cmd == CMD_WR) begin
+            col_now = 1'b1;
+            col_write_now = (cmd_q[s].cmd == CMD_WR);
+            col_group_now[{cmd_q[s].rank, cmd_q[s].bg}] = 1'b1;
+          end
         end
         default: begin
           bank_now[cmd_q[s].rank*RANK_BANKS+:RANK_BANKS] = '1;
           rank_now[cmd_q[s].rank] = 1'b1;
+          rank_cmd_now[cmd_q[s].rank] = 1'b1;
         end
       endcase
     end
@@ -128,8 +143,10 @@ module lmb_sched_sc
     yield_d[maint_i.cmd.rank] = maint_active && (maint_i.ok != '0) && !grant;
   end
 
-  // Write slots with their admission levels
+  // Write slots with their admission levels. The count is taken from q2s_i.
+  /* verilator lint_off UNUSEDSIGNAL */
   q_side_t writes;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     writes         = q2s_i.wr;
@@ -139,8 +156,8 @@ module lmb_sched_sc
     for (int i = 0; i < QDEPTH; i++) writes.entry[i].mask = slot_mask_i[i];
   end
 
-  // Read or write mode. Entries of held banks do not count, so that a drain does not hold
-  // the other rank's reads for a whole refresh.
+  // Mode stage. Entries of held banks do not count, so that a drain does not hold the other
+  // rank's reads for a whole refresh.
   logic [QDEPTH-1:0] read_unblocked, write_unblocked;
   logic read_ready_any, write_ready_any, urgent_any, write_mode, use_write;
 
@@ -165,45 +182,93 @@ module lmb_sched_sc
   assign write_mode = drain_q || slot_starved_i || urgent_any || !read_ready_any;
   assign use_write  = write_mode && write_ready_any;
 
-  // The stage-one hit counts and readiness of the chosen class are not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  q_side_t side;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign side = use_write ? writes : q2s_i.rd;
+  // The mode is held once per entry in each stage, so that no single register drives every
+  // candidate. The keep attribute stops synthesis from merging the copies again.
+  logic [QDEPTH-1:0] mode_q, cand_write_q;
 
-  // Candidates for the pick of the next cycle. Queue state counts the commands up to the
-  // previous cycle, so entries of a bank that has a command on cmd_o now are left out.
-  logic [QDEPTH-1:0] col_cand, row_cand;
-  logic [QDEPTH-1:0][LEVELS-1:0] level;
-
-  always_comb begin
-    for (int i = 0; i < QDEPTH; i++) begin
-      logic [BANK_IDX_W-1:0] bank;
-      logic base, scrub;
-      bank = bank_index(side.entry[i]);
-      scrub = !use_write && side.entry[i].scrub;
-      base = traffic_en_i && side.valid[i] && side.win[i] && !bank_held[bank] && !bank_now[bank];
-      col_cand[i] = base && side.hit[i];
-      row_cand[i] = base && !side.hit[i];
-      level[i] = rank_level(scrub, side.overdue[i] && !scrub, cfg_i.qos_class[side.entry[i].prio]);
+  for (genvar i = 0; i < QDEPTH; i++) begin : g_mode
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        mode_q[i]       <= 1'b0;
+        cand_write_q[i] <= 1'b0;
+      end else begin
+        mode_q[i]       <= use_write;
+        cand_write_q[i] <= mode_q[i];
+      end
     end
   end
 
-  logic use_write_q;
-  logic [QDEPTH-1:0] col_cand_q, row_cand_q;
-  logic [QDEPTH-1:0][LEVELS-1:0] level_q;
+  // Picks waiting in the issue stage, one-hot per class
+  logic [QDEPTH-1:0] pend_col_rd_q, pend_col_wr_q, pend_row_rd_q, pend_row_wr_q;
+  logic pend_col_any, pend_row_any;
+  q_entry_t col_entry, row_entry;
+  logic [BANK_IDX_W-1:0] col_bank, row_bank;
+  logic row_open;
+
+  assign pend_col_any = (pend_col_rd_q != '0) || (pend_col_wr_q != '0);
+  assign pend_row_any = (pend_row_rd_q != '0) || (pend_row_wr_q != '0);
+
+  // Candidate stage. Queue state counts the commands up to the previous cycle, so entries
+  // of a bank with a command on cmd_o now or waiting in the issue stage are left out.
+  logic [QDEPTH-1:0] col_cand, row_cand, cand_scrub, cand_open;
+  logic [QDEPTH-1:0][BANK_IDX_W-1:0] cand_bank;
+  logic [QDEPTH-1:0][LEVEL_W-1:0] level;
+  logic [QDEPTH-1:0][QDEPTH-1:0] older, beaten;
+
+  always_comb begin
+    for (int i = 0; i < QDEPTH; i++) begin
+      q_entry_t entry;
+      logic valid, win, hit, overdue, scrub, busy, base;
+      entry = mode_q[i] ? writes.entry[i] : q2s_i.rd.entry[i];
+      valid = mode_q[i] ? writes.valid[i] : q2s_i.rd.valid[i];
+      win = mode_q[i] ? writes.win[i] : q2s_i.rd.win[i];
+      hit = mode_q[i] ? writes.hit[i] : q2s_i.rd.hit[i];
+      overdue = mode_q[i] ? writes.overdue[i] : q2s_i.rd.overdue[i];
+      older[i] = mode_q[i] ? writes.older[i] : q2s_i.rd.older[i];
+      cand_open[i] = mode_q[i] ? writes.open[i] : q2s_i.rd.open[i];
+      cand_bank[i] = bank_index(entry);
+      scrub = !mode_q[i] && entry.scrub;
+      busy = bank_now[cand_bank[i]] || (pend_col_any && cand_bank[i] == col_bank) ||
+          (pend_row_any && cand_bank[i] == row_bank);
+      base = traffic_en_i && valid && win && !bank_held[cand_bank[i]] && !busy;
+      col_cand[i] = base && hit;
+      row_cand[i] = base && !hit;
+      cand_scrub[i] = scrub;
+      level[i] = rank_level(scrub, overdue && !scrub, cfg_i.qos_class[entry.prio]);
+    end
+  end
+
+  // Order of the candidates, the highest level first and then the oldest. One block per
+  // row keeps each loop under the unroll limit of the synthesis front end.
+  for (genvar i = 0; i < QDEPTH; i++) begin : g_order
+    always_comb begin
+      for (int j = 0; j < QDEPTH; j++) begin
+        beaten[i][j] = (i != j) &&
+            ((level[j] > level[i]) || ((level[j] == level[i]) && older[i][j]));
+      end
+    end
+  end
+
+  logic [QDEPTH-1:0] col_cand_q, row_cand_q, cand_scrub_q, cand_open_q;
+  logic [QDEPTH-1:0][BANK_IDX_W-1:0] cand_bank_q;
+  logic [QDEPTH-1:0][QDEPTH-1:0] beaten_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      use_write_q <= 1'b0;
-      col_cand_q  <= '0;
-      row_cand_q  <= '0;
-      level_q     <= '0;
+      col_cand_q   <= '0;
+      row_cand_q   <= '0;
+      cand_scrub_q <= '0;
+      cand_open_q  <= '0;
+      cand_bank_q  <= '0;
+      beaten_q     <= '0;
     end else begin
-      use_write_q <= use_write;
-      col_cand_q  <= col_cand;
-      row_cand_q  <= row_cand;
-      level_q     <= level;
+      col_cand_q   <= col_cand;
+      row_cand_q   <= row_cand;
+      cand_scrub_q <= cand_scrub;
+      cand_open_q  <= cand_open;
+      cand_bank_q  <= cand_bank;
+      beaten_q     <= beaten;
     end
   end
 
@@ -240,6 +305,119 @@ module lmb_sched_sc
       .idle_bank_o   (idle_bank)
   );
 
+  // Pick stage. The permissions of this cycle are for the cycle before the pick issues, so
+  // they count neither the commands on cmd_o now nor those of the issue stage. The issue
+  // stage rules on the picks exactly. Here we only keep out the picks that it would
+  // certainly refuse: the bypass rules against the issue stage, and a column or ACT to the
+  // bank group of one on cmd_o now, because T_CCD_L and T_RRD_L exceed 8 tCK in practice.
+  logic [BANKS_PER_SC-1:0] col_early, row_early;
+
+  always_comb begin
+    for (int b = 0; b < BANKS_PER_SC; b++) begin
+      logic [RANK_W-1:0] rank;
+      logic [RANK_W+BG_W-1:0] group;
+      logic free, write;
+      rank = RANK_W'(b / RANK_BANKS);
+      group = (RANK_W + BG_W)'(b / NUM_BA);
+      write = cand_write_q[b];
+      free = traffic_en_i && !bank_now[b] && !bank_held[b] && !yield_q[rank] && !rank_cmd_now[rank];
+      col_early[b] = free && !col_group_now[group] &&
+          !(col_now && col_write_now != write) &&
+          (write ? (timing_ok_i[0].wr[b] || timing_ok_i[1].wr[b]) :
+                   (timing_ok_i[0].rd[b] || timing_ok_i[1].rd[b]));
+      row_early[b] = free && (bank_open[b] ? (timing_ok_i[0].pre[b] || timing_ok_i[1].pre[b]) :
+          ((timing_ok_i[0].act[b] || timing_ok_i[1].act[b]) &&
+           !act_group_now[group]));
+    end
+  end
+
+  logic [QDEPTH-1:0] col_go, row_go;
+
+  always_comb begin
+    for (int i = 0; i < QDEPTH; i++) begin
+      logic [BANK_IDX_W-1:0] bank;
+      logic ready, clash, rank_clash;
+      bank = cand_bank_q[i];
+      ready = !cand_write_q[i] || slot_ready_i[i];
+      clash = (pend_col_any && bank == col_bank) || (pend_row_any && bank == row_bank);
+      rank_clash = pend_row_any && bank[BANK_IDX_W-1-:RANK_W] == row_bank[BANK_IDX_W-1-:RANK_W] &&
+          row_open == cand_open_q[i];
+      col_go[i] = col_cand_q[i] && ready && col_early[bank] && !clash && !pend_col_any &&
+          !(scrub_hold_i && cand_scrub_q[i]);
+      row_go[i] = row_cand_q[i] && ready && row_early[bank] && !clash && !rank_clash;
+    end
+  end
+
+  logic [QDEPTH-1:0] col_pick, row_pick;
+
+  lmb_sched_pick u_col_pick (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .cand_i  (col_go),
+      .beaten_i(beaten_q),
+      .pick_o  (col_pick)
+  );
+
+  lmb_sched_pick u_row_pick (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .cand_i  (row_go),
+      .beaten_i(beaten_q),
+      .pick_o  (row_pick)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_col_rd_q <= '0;
+      pend_col_wr_q <= '0;
+      pend_row_rd_q <= '0;
+      pend_row_wr_q <= '0;
+    end else begin
+      pend_col_rd_q <= col_pick & ~cand_write_q;
+      pend_col_wr_q <= col_pick & cand_write_q;
+      pend_row_rd_q <= row_pick & ~cand_write_q;
+      pend_row_wr_q <= row_pick & cand_write_q;
+    end
+  end
+
+  // Issue stage. Picked entries, read from the queues as they are now.
+  logic [QIDX_W-1:0] col_index;
+  logic col_write, col_more, col_ready;
+
+  always_comb begin
+    col_entry = '0;
+    col_index = '0;
+    col_more  = 1'b0;
+    col_ready = 1'b0;
+    row_entry = '0;
+    row_open  = 1'b0;
+    for (int i = 0; i < QDEPTH; i++) begin
+      if (pend_col_rd_q[i]) begin
+        col_entry = col_entry | q2s_i.rd.entry[i];
+        col_more  = col_more | q2s_i.rd.more_hits[i];
+        col_ready = 1'b1;
+      end
+      if (pend_col_wr_q[i]) begin
+        col_entry = col_entry | writes.entry[i];
+        col_more  = col_more | writes.more_hits[i];
+        col_ready = col_ready | slot_ready_i[i];
+      end
+      if (pend_col_rd_q[i] || pend_col_wr_q[i]) col_index = col_index | QIDX_W'(i);
+      if (pend_row_rd_q[i]) begin
+        row_entry = row_entry | q2s_i.rd.entry[i];
+        row_open  = row_open | q2s_i.rd.open[i];
+      end
+      if (pend_row_wr_q[i]) begin
+        row_entry = row_entry | writes.entry[i];
+        row_open  = row_open | writes.open[i];
+      end
+    end
+  end
+
+  assign col_write = (pend_col_wr_q != '0);
+  assign col_bank  = bank_index(col_entry);
+  assign row_bank  = bank_index(row_entry);
+
   // Permissions per bank for the slots of the next cycle, with the commands on cmd_o now
   // and the holds and yield of maintenance folded in
   logic [CMD_SLOTS-1:0][BANKS_PER_SC-1:0] col_perm, row_perm, idle_perm;
@@ -251,8 +429,7 @@ module lmb_sched_sc
         logic free;
         rank = RANK_W'(b / RANK_BANKS);
         free = traffic_en_i && !bank_now[b] && !bank_held[b] && !yield_q[rank];
-        col_perm[s][b] = free && !col_now &&
-            (use_write_q ? timing_ok_i[s].wr[b] : timing_ok_i[s].rd[b]);
+        col_perm[s][b] = free && !col_now && (col_write ? timing_ok_i[s].wr[b] : timing_ok_i[s].rd[b]);
         row_perm[s][b] = free && (bank_open[b] ? (timing_ok_i[s].pre[b] && !pre_now[rank]) :
                                                  (timing_ok_i[s].act[b] && !act_now[rank]));
         idle_perm[s][b] = traffic_en_i && !bank_now[b] && !maint_i.rank_hold[rank] &&
@@ -261,89 +438,25 @@ module lmb_sched_sc
     end
   end
 
-  // Candidates that may issue in the next cycle
-  /* verilator lint_off UNUSEDSIGNAL */
-  q_side_t picked;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [QDEPTH-1:0][CMD_SLOTS-1:0] col_slots, row_slots;
-  logic [QDEPTH-1:0] col_go, row_go;
-
-  assign picked = use_write_q ? writes : q2s_i.rd;
-
-  always_comb begin
-    for (int i = 0; i < QDEPTH; i++) begin
-      logic [BANK_IDX_W-1:0] bank;
-      logic ready;
-      bank  = bank_index(picked.entry[i]);
-      ready = !use_write_q || slot_ready_i[i];
-      for (int s = 0; s < CMD_SLOTS; s++) begin
-        col_slots[i][s] = col_perm[s][bank];
-        row_slots[i][s] = row_perm[s][bank];
-      end
-      col_go[i] = col_cand_q[i] && ready && (col_slots[i] != '0) &&
-          !(scrub_hold_i && !use_write_q && picked.entry[i].scrub);
-      row_go[i] = row_cand_q[i] && ready && (row_slots[i] != '0);
-    end
-  end
-
-  logic [QDEPTH-1:0] col_pick, row_pick;
-
-  lmb_sched_pick u_col_pick (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .cand_i (col_go),
-      .level_i(level_q),
-      .older_i(picked.older),
-      .pick_o (col_pick)
-  );
-
-  lmb_sched_pick u_row_pick (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .cand_i (row_go),
-      .level_i(level_q),
-      .older_i(picked.older),
-      .pick_o (row_pick)
-  );
-
-  // Picked entries
-  q_entry_t col_entry, row_entry;
-  logic [QIDX_W-1:0] col_index;
   logic [CMD_SLOTS-1:0] col_ok, row_ok;
-  logic col_more, col_valid, row_open, row_valid;
+  logic col_valid, row_valid;
 
   always_comb begin
-    col_entry = '0;
-    col_index = '0;
-    col_more  = 1'b0;
-    col_ok    = '0;
-    row_entry = '0;
-    row_open  = 1'b0;
-    row_ok    = '0;
-    for (int i = 0; i < QDEPTH; i++) begin
-      if (col_pick[i]) begin
-        col_entry = col_entry | picked.entry[i];
-        col_index = col_index | QIDX_W'(i);
-        col_more  = col_more | picked.more_hits[i];
-        col_ok    = col_ok | col_slots[i];
-      end
-      if (row_pick[i]) begin
-        row_entry = row_entry | picked.entry[i];
-        row_open  = row_open | picked.open[i];
-        row_ok    = row_ok | row_slots[i];
-      end
+    for (int s = 0; s < CMD_SLOTS; s++) begin
+      col_ok[s] = col_perm[s][col_bank];
+      row_ok[s] = row_perm[s][row_bank];
     end
   end
 
-  assign col_valid = |col_pick;
-  assign row_valid = |row_pick;
+  assign col_valid = pend_col_any && col_ready && (col_ok != '0) &&
+                     !(scrub_hold_i && !col_write && col_entry.scrub);
+  assign row_valid = pend_row_any && (row_ok != '0);
 
   logic [HALVES-1:0] col_left, col_half_bit;
   logic [1:0] col_half;
   logic [1:0] col_pair;
   logic [SECT_W-1:0] col_sect;
   logic col_last, col_ap, col_bc8;
-  logic [BANK_IDX_W-1:0] col_bank;
 
   assign col_left     = halves_left(col_entry.mask, col_entry.done);
   assign col_half_bit = lowest_bit(col_left);
@@ -361,7 +474,6 @@ module lmb_sched_sc
   assign col_sect = {col_half, (col_pair == 2'b10)};
   assign col_last = ((col_left & ~col_half_bit) == '0);
   assign col_ap   = (cfg_i.page_policy == PAGE_CLOSED) && col_last && !col_more;
-  assign col_bank = bank_index(col_entry);
 
   // The maintenance command goes first, into slot 0 when it may. PDX and SRX need no yield,
   // because a rank in power-down or self-refresh has no other permission.
@@ -372,7 +484,7 @@ module lmb_sched_sc
   assign maint_slot = !maint_i.ok[0];
 
   // The column command takes slot 0 when it may and the offer leaves it free, else slot 1.
-  // Beside a granted offer it waits when its slot is taken.
+  // Beside a granted offer it is dropped when its slot is taken, and picked again later.
   logic col_slot, col_issue;
 
   always_comb begin
@@ -436,7 +548,7 @@ module lmb_sched_sc
   always_comb begin
     cmd_d = '0;
     if (col_issue) begin
-      cmd_d[col_slot].cmd   = use_write_q ? CMD_WR : CMD_RD;
+      cmd_d[col_slot].cmd   = col_write ? CMD_WR : CMD_RD;
       cmd_d[col_slot].rank  = col_entry.rank;
       cmd_d[col_slot].bg    = col_entry.bg;
       cmd_d[col_slot].ba    = col_entry.ba;
@@ -447,7 +559,7 @@ module lmb_sched_sc
       cmd_d[col_slot].tag   = col_entry.tag;
       cmd_d[col_slot].sect  = col_sect;
       cmd_d[col_slot].last  = col_last;
-      cmd_d[col_slot].scrub = !use_write_q && col_entry.scrub;
+      cmd_d[col_slot].scrub = !col_write && col_entry.scrub;
     end
     if (other_ok) cmd_d[other_slot] = other_cmd;
   end
@@ -455,7 +567,7 @@ module lmb_sched_sc
   // Decisions for the queues, registered with the commands
   always_comb begin
     dec_d.col_valid = col_issue;
-    dec_d.col_write = use_write_q;
+    dec_d.col_write = col_write;
     dec_d.col_index = col_index;
     dec_d.col_last  = col_last;
     dec_d.col_ap    = col_ap;
@@ -508,8 +620,8 @@ module lmb_sched_sc
   end
 
   assign cmd_o = cmd_q;
-  assign idle_o = !q2s_i.busy && (cmd_q == '0) && (cmd_d == '0) && (col_cand_q == '0) &&
-                  (row_cand_q == '0);
+  assign idle_o = !q2s_i.busy && (cmd_q == '0) && !col_issue && !other_ok && !pend_col_any &&
+                  !pend_row_any && (col_cand_q == '0) && (row_cand_q == '0);
 
   // The table handed to maintenance already includes the commands on cmd_o now
   always_comb begin
@@ -558,6 +670,8 @@ module lmb_sched_sc
       .grant_i    (grant)
   );
 
+  `LMB_ASSERT_ONEHOT0(a_pending_column, pend_col_rd_q | pend_col_wr_q, clk_i, rst_ni)
+  `LMB_ASSERT(a_pending_one_class, (pend_col_rd_q == '0) || (pend_col_wr_q == '0), clk_i, rst_ni)
   `LMB_ASSERT(a_no_column_to_held_bank, !col_issue || !bank_held[col_bank], clk_i, rst_ni)
   `LMB_ASSERT(a_grant_offered, !grant || maint_i.valid, clk_i, rst_ni)
   `LMB_ASSERT(a_grant_rank_clear, !grant || !col_issue || col_entry.rank != maint_i.cmd.rank,
@@ -567,5 +681,6 @@ module lmb_sched_sc
               clk_i, rst_ni)
   `LMB_COVER(c_scrub_read, cmd_d[0].scrub || cmd_d[1].scrub, clk_i, rst_ni)
   `LMB_COVER(c_column_waits_for_offer, maint_go && col_valid && !col_issue, clk_i, rst_ni)
+  `LMB_COVER(c_column_dropped, pend_col_any && !col_issue, clk_i, rst_ni)
 
 endmodule
