@@ -35,7 +35,6 @@ module lmb_sched_sc
 );
 
   localparam int unsigned RANK_BANKS = BANKS_PER_RANK;
-  localparam int unsigned GROUPS = NUM_RANKS * NUM_BG;
 
   // Requests admitted just before a retirement can still wait in the push buffers of
   // admission (four reads and four write slots per sub-channel). Reads leave them only
@@ -74,10 +73,11 @@ module lmb_sched_sc
 
   // Commands on cmd_o now. A PRE also holds off the next cycle's PREs to its rank, because
   // two PREs in adjacent command slots are only 2 tCK apart and T_PPD may be longer.
-  logic col_now, col_write_now;
+  logic col_now, col_write_now, col_slot_now, act_any_now, act_slot_now;
+  logic [RANK_W-1:0] col_rank_now, act_rank_now;
+  logic [BG_W-1:0] col_bg_now, act_bg_now;
   logic [NUM_RANKS-1:0] act_now, rank_now, pre_now, rank_cmd_now;
   logic [BANKS_PER_SC-1:0] bank_now;
-  logic [GROUPS-1:0] col_group_now, act_group_now;
 
   always_comb begin
     col_now       = 1'b0;
@@ -87,8 +87,13 @@ module lmb_sched_sc
     rank_now      = '0;
     rank_cmd_now  = '0;
     bank_now      = '0;
-    col_group_now = '0;
-    act_group_now = '0;
+    col_slot_now  = 1'b0;
+    col_rank_now  = '0;
+    col_bg_now    = '0;
+    act_any_now   = 1'b0;
+    act_slot_now  = 1'b0;
+    act_rank_now  = '0;
+    act_bg_now    = '0;
     for (int s = 0; s < CMD_SLOTS; s++) begin
       unique case (cmd_q[s].cmd)
         CMD_NOP: ;
@@ -97,13 +102,18 @@ module lmb_sched_sc
           rank_now[cmd_q[s].rank] = 1'b1;
           if (cmd_q[s].cmd == CMD_ACT) begin
             act_now[cmd_q[s].rank] = 1'b1;
-            act_group_now[{cmd_q[s].rank, cmd_q[s].bg}] = 1'b1;
+            act_any_now = 1'b1;
+            act_slot_now = 1'(s);
+            act_rank_now = cmd_q[s].rank;
+            act_bg_now = cmd_q[s].bg;
           end
           if (cmd_q[s].cmd == CMD_PRE) pre_now[cmd_q[s].rank] = 1'b1;
           if (cmd_q[s].cmd == CMD_RD || cmd_q[s].cmd == CMD_WR) begin
             col_now = 1'b1;
             col_write_now = (cmd_q[s].cmd == CMD_WR);
-            col_group_now[{cmd_q[s].rank, cmd_q[s].bg}] = 1'b1;
+            col_slot_now = 1'(s);
+            col_rank_now = cmd_q[s].rank;
+            col_bg_now = cmd_q[s].bg;
           end
         end
         default: begin
@@ -251,7 +261,7 @@ module lmb_sched_sc
   end
 
   logic [QDEPTH-1:0] col_cand_q, row_cand_q, cand_scrub_q, cand_open_q;
-  logic [QDEPTH-1:0][BANK_IDX_W-1:0] cand_bank_q;
+  logic [QDEPTH-1:0][BANK_IDX_W-1:0] read_bank_q, write_bank_q;
   logic [QDEPTH-1:0][QDEPTH-1:0] beaten_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -260,15 +270,19 @@ module lmb_sched_sc
       row_cand_q   <= '0;
       cand_scrub_q <= '0;
       cand_open_q  <= '0;
-      cand_bank_q  <= '0;
+      read_bank_q  <= '0;
+      write_bank_q <= '0;
       beaten_q     <= '0;
     end else begin
       col_cand_q   <= col_cand;
       row_cand_q   <= row_cand;
       cand_scrub_q <= cand_scrub;
       cand_open_q  <= cand_open;
-      cand_bank_q  <= cand_bank;
-      beaten_q     <= beaten;
+      for (int i = 0; i < QDEPTH; i++) begin
+        read_bank_q[i]  <= bank_index(q2s_i.rd.entry[i]);
+        write_bank_q[i] <= bank_index(q2s_i.wr.entry[i]);
+      end
+      beaten_q <= beaten;
     end
   end
 
@@ -305,29 +319,62 @@ module lmb_sched_sc
       .idle_bank_o   (idle_bank)
   );
 
+  // Limits that a command on cmd_o in slot e leaves met for the later slot of the cycle
+  // after next, 10 - 2e tCK on. The set before a swap is left out, because these only keep
+  // the pick stage from picks that the issue stage would refuse.
+  logic [CMD_SLOTS-1:0] ccd_s_met, rrd_s_met, rrd_l_met;
+  logic [CMD_SLOTS-1:0][1:0] ccd_l_met, rank_turn_met;  // by direction, 1 for writes
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ccd_s_met     <= '0;
+      rrd_s_met     <= '0;
+      rrd_l_met     <= '0;
+      ccd_l_met     <= '0;
+      rank_turn_met <= '0;
+    end else begin
+      for (int e = 0; e < CMD_SLOTS; e++) begin
+        logic [TCK_W-1:0] gap;
+        gap = TCK_W'(10 - 2 * e);
+        ccd_s_met[e]     <= cfg_i.timing.t_ccd_s <= gap;
+        rrd_s_met[e]     <= cfg_i.timing.t_rrd_s <= gap;
+        rrd_l_met[e]     <= cfg_i.timing.t_rrd_l <= gap;
+        ccd_l_met[e]     <= {cfg_i.timing.t_ccd_l_wr <= gap, cfg_i.timing.t_ccd_l <= gap};
+        rank_turn_met[e] <= {cfg_i.timing.t_wtw_rank <= gap, cfg_i.timing.t_rtr_rank <= gap};
+      end
+    end
+  end
+
   // Pick stage. The permissions of this cycle are for the cycle before the pick issues, so
   // they count neither the commands on cmd_o now nor those of the issue stage. The issue
   // stage rules on the picks exactly. Here we only keep out the picks that it would
-  // certainly refuse: the bypass rules against the issue stage, and a column or ACT to the
-  // bank group of one on cmd_o now, because T_CCD_L and T_RRD_L exceed 8 tCK in practice.
+  // certainly refuse: the bypass rules against the issue stage, and a column or ACT that a
+  // column or ACT on cmd_o now holds off for both slots of the cycle after next.
   logic [BANKS_PER_SC-1:0] col_early, row_early;
 
   always_comb begin
     for (int b = 0; b < BANKS_PER_SC; b++) begin
       logic [RANK_W-1:0] rank;
-      logic [RANK_W+BG_W-1:0] group;
-      logic free, write;
+      logic [  BG_W-1:0] bg;
+      logic free, write, col_clear, act_clear;
       rank = RANK_W'(b / RANK_BANKS);
-      group = (RANK_W + BG_W)'(b / NUM_BA);
+      bg = BG_W'((b / NUM_BA) % NUM_BG);
       write = cand_write_q[b];
+      if (!col_now) col_clear = 1'b1;
+      else if (col_write_now != write) col_clear = 1'b0;
+      else if (col_rank_now != rank) col_clear = rank_turn_met[col_slot_now][write];
+      else if (col_bg_now != bg) col_clear = ccd_s_met[col_slot_now];
+      else col_clear = ccd_l_met[col_slot_now][write];
+      if (!act_any_now || act_rank_now != rank) act_clear = 1'b1;
+      else if (act_bg_now != bg) act_clear = rrd_s_met[act_slot_now];
+      else act_clear = rrd_l_met[act_slot_now];
       free = traffic_en_i && !bank_now[b] && !bank_held[b] && !yield_q[rank] && !rank_cmd_now[rank];
-      col_early[b] = free && !col_group_now[group] &&
-          !(col_now && col_write_now != write) &&
+      col_early[b] = free && col_clear &&
           (write ? (timing_ok_i[0].wr[b] || timing_ok_i[1].wr[b]) :
                    (timing_ok_i[0].rd[b] || timing_ok_i[1].rd[b]));
       row_early[b] = free && (bank_open[b] ? (timing_ok_i[0].pre[b] || timing_ok_i[1].pre[b]) :
           ((timing_ok_i[0].act[b] || timing_ok_i[1].act[b]) &&
-           !act_group_now[group]));
+           act_clear));
     end
   end
 
@@ -337,7 +384,7 @@ module lmb_sched_sc
     for (int i = 0; i < QDEPTH; i++) begin
       logic [BANK_IDX_W-1:0] bank;
       logic ready, clash, rank_clash;
-      bank = cand_bank_q[i];
+      bank = cand_write_q[i] ? write_bank_q[i] : read_bank_q[i];
       ready = !cand_write_q[i] || slot_ready_i[i];
       clash = (pend_col_any && bank == col_bank) || (pend_row_any && bank == row_bank);
       rank_clash = pend_row_any && bank[BANK_IDX_W-1-:RANK_W] == row_bank[BANK_IDX_W-1-:RANK_W] &&
@@ -380,7 +427,9 @@ module lmb_sched_sc
     end
   end
 
-  // Issue stage. Picked entries, read from the queues as they are now.
+  // Issue stage. Picked entries, read from the queues as they are now. Their banks come
+  // from the registers of the candidate stage, which hold the same requests, so that the
+  // permission lookups do not wait for the queue outputs.
   logic [QIDX_W-1:0] col_index;
   logic col_write, col_more, col_ready;
 
@@ -389,34 +438,38 @@ module lmb_sched_sc
     col_index = '0;
     col_more  = 1'b0;
     col_ready = 1'b0;
+    col_bank  = '0;
     row_entry = '0;
     row_open  = 1'b0;
+    row_bank  = '0;
     for (int i = 0; i < QDEPTH; i++) begin
       if (pend_col_rd_q[i]) begin
         col_entry = col_entry | q2s_i.rd.entry[i];
+        col_bank  = col_bank | read_bank_q[i];
         col_more  = col_more | q2s_i.rd.more_hits[i];
         col_ready = 1'b1;
       end
       if (pend_col_wr_q[i]) begin
         col_entry = col_entry | writes.entry[i];
+        col_bank  = col_bank | write_bank_q[i];
         col_more  = col_more | writes.more_hits[i];
         col_ready = col_ready | slot_ready_i[i];
       end
       if (pend_col_rd_q[i] || pend_col_wr_q[i]) col_index = col_index | QIDX_W'(i);
       if (pend_row_rd_q[i]) begin
         row_entry = row_entry | q2s_i.rd.entry[i];
+        row_bank  = row_bank | read_bank_q[i];
         row_open  = row_open | q2s_i.rd.open[i];
       end
       if (pend_row_wr_q[i]) begin
         row_entry = row_entry | writes.entry[i];
+        row_bank  = row_bank | write_bank_q[i];
         row_open  = row_open | writes.open[i];
       end
     end
   end
 
   assign col_write = (pend_col_wr_q != '0);
-  assign col_bank  = bank_index(col_entry);
-  assign row_bank  = bank_index(row_entry);
 
   // Permissions per bank for the slots of the next cycle, with the commands on cmd_o now
   // and the holds and yield of maintenance folded in
