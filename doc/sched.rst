@@ -204,8 +204,8 @@ close. The table is passed to the queues, which keep the row-hit bits of
 their entries in step with it.
 
 The timing permissions ``timing_ok_i`` count the commands up to the previous
-cycle, so every pick is also checked against the commands on ``cmd_o`` now.
-In the next cycle there is no column command after a column command, no ACT
+cycle, so the issue stage also checks every pick against the commands on
+``cmd_o`` now. In the next cycle there is no column command after a column command, no ACT
 to a rank that has an ACT now, no command to a bank that has a command now,
 and nothing to a rank that has a rank-level command now. Within one cycle
 there is at most one column command, one command per bank and one ACT per
@@ -431,8 +431,8 @@ Results
 Data-bus occupancy is the number of data beats of the RD and WR commands
 issued in the window (16 for BL16, 8 for BC8) over eight beats per memory
 cycle. The window runs from cycle 2,000 to cycle 20,000, about eight refresh
-intervals, with ``lmb_refresh`` at its reset settings. Every test passed with
-the Python timing model and with ``lmb_timing``.
+intervals, with ``lmb_refresh`` at its reset settings. The figures come from
+the ``dv/unit/sched`` tests of ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -442,25 +442,24 @@ the Python timing model and with ``lmb_timing``.
      - Sub-channel 1
      - REFab in window
    * - Random 64-byte reads, queues kept full
-     - 94.0%
-     - 93.9%
-     - 23
+     - 93.7%
+     - 94.4%
+     - 22
    * - Random 64-byte reads, one new read per cycle
-     - 93.0%
-     - 94.5%
-     - 23
+     - 93.8%
+     - 95.3%
+     - 22
    * - Random 64-byte reads and writes, 2:1
-     - 92.4%
-     - 89.5%
+     - 91.3%
+     - 90.4%
      - not counted
 
-The figures are from the ``lmb_timing`` run, and the Python timing model gave
-the same ones. A rank held for refresh at its limit behind row hits got its
-REFab at most 15 cycles later. Under same-bank refresh behind row hits, rank 0
-got 44 REFsb and the other bank index 33 reads while one index was held. A
-retired rank that was returned to service got its exit REFab 169 cycles after
-the SRX, and a scrub read queued ahead of 16 host reads issued 2 cycles after
-the last of them.
+The Python timing model and ``lmb_timing`` gave the same figures. A rank held
+for refresh at its limit behind row hits got its REFab at most 14 cycles
+later. Under same-bank refresh behind row hits, rank 0 got 44 REFsb and the
+other bank index 22 reads while one index was held. A retired rank that was
+returned to service got its exit REFab 169 cycles after the SRX, and a scrub
+read queued ahead of 16 host reads issued 2 cycles after the last of them.
 
 These runs use the reset timing set, write slots that are ready as soon as
 they are queued, and no same-block hazards, so they measure the scheduler
