@@ -89,10 +89,14 @@ The registers between the stages are listed below. Every one of them is reset.
    * - ``col_cand_q``, ``row_cand_q``
      - candidate
      - Column candidates and ACT or PRE candidates, one bit per entry
-   * - ``cand_bank_q``, ``cand_open_q``, ``cand_scrub_q``, ``cand_write_q``
+   * - ``cand_open_q``, ``cand_scrub_q``, ``cand_write_q``
      - candidate
-     - Bank, bank open, scrub read and class of each entry (the class again
-       one copy per entry)
+     - Bank open, scrub read and class of each entry (the class again one
+       copy per entry)
+   * - ``read_bank_q``, ``write_bank_q``
+     - candidate
+     - Bank of every read entry and every write slot, for the lookups of the
+       pick and issue stages
    * - ``beaten_q``
      - candidate
      - ``beaten_q[i][j]`` is set when entry *j* outranks entry *i*
@@ -102,6 +106,11 @@ The registers between the stages are listed below. Every one of them is reset.
    * - ``cmd_q``, ``dec_q``
      - issue
      - Commands on ``cmd_o`` and the decisions reported on ``s2q_o``
+   * - ``ccd_s_met``, ``ccd_l_met``, ``rank_turn_met``, ``rrd_s_met``,
+       ``rrd_l_met``
+     - settings
+     - Which spacing limits the gap from a command on ``cmd_o`` to the later
+       slot of the cycle after next meets, per slot of that command
 
 ``timing_ok_i`` during cycle *n* permits an issue in cycle *n* + 1 and counts the
 commands on ``cmd_o`` up to cycle *n* - 1. The issue stage is the cycle before
@@ -111,11 +120,17 @@ therefore met exactly. The pick stage reads ``timing_ok_i`` one cycle earlier,
 so for its picks the permissions are one cycle early: they count neither the
 commands on ``cmd_o`` nor the picks in the issue stage. Against the picks in
 the issue stage it applies the bypass rules (they will be on ``cmd_o`` in the
-cycle before its own picks). Against ``cmd_o`` it keeps out only what the
-issue stage would refuse anyway, a column command to the bank group of a
-column command and an ACT to the bank group of an ACT, because T_CCD_L and
-T_RRD_L are longer than 8 tCK. A pick that the issue stage refuses is dropped,
-and the entry becomes a candidate again two cycles later.
+cycle before its own picks). Against ``cmd_o`` it keeps out the column
+commands and ACTs that the command there holds off for both slots of the cycle
+after next. The later slot of that cycle is 10 tCK after slot 0 and 8 tCK after
+slot 1, and we compare T_CCD_S, T_CCD_L, T_CCD_L_WR, T_RTR_RANK, T_WTW_RANK,
+T_RRD_S and T_RRD_L of the set in force with that gap. A column command of the
+other direction is always kept out. For example, behind a RD in slot 1 a RD to
+the other rank is not picked while T_RTR_RANK is 10, because neither slot of
+the cycle after next is 10 tCK away. The comparisons are registered from
+``cfg_i`` and leave out the previous set of a swap, since a wrong guess only
+costs a dropped pick. A pick that the issue stage refuses is dropped, and the
+entry becomes a candidate again two cycles later.
 
 Queue state, the bank table and ``timing_ok_i`` count the commands on ``cmd_o``
 up to the cycle before, so the stages cover the rest:
@@ -157,8 +172,9 @@ and that burst removes the entry.
 Read and write mode
 -------------------
 
-Each cycle serves either reads or writes. Writes are served when any of these
-holds and at least one write slot of the sub-channel is ready:
+Each cycle serves either reads or writes, decided in the mode stage from the
+queue state of the cycle before the candidate stage. Writes are served when
+any of these holds and at least one write slot of the sub-channel is ready:
 
 * a drain is running. It starts when the sub-channel holds ``WATERMARK`` high
   slots or more and ends when it holds the low mark or fewer;
