@@ -155,7 +155,7 @@ drops the write-back.
 The pace of the walk is kept here rather than in the walker, because only
 admission sees both the skips and the scrub RDs on ``cmd_i``. A 16-bit counter
 holds the memory cycles since the last scrub RD. It saturates, and it starts
-at its maximum after a reset. The next take needs it at ``SCRUB_RATE`` - 16
+at its maximum after a reset. The next take needs it at ``SCRUB_RATE`` - 18
 or above. ``scrub_hold_o`` is high while an RD picked by the scheduler in
 this cycle would reach ``cmd_i`` less than ``SCRUB_RATE`` cycles after the last
 one, and the scheduler keeps every scrub RD back while it is. The hold is a

@@ -1030,8 +1030,8 @@ offers every block below the capacity exactly once.
 Scrub reads are paced by ``SCRUB_RATE``. No scrub RD leaves the scheduler
 less than ``SCRUB_RATE`` memory cycles after the previous scrub RD, whatever
 the page policy and the timing set. Admission takes the next address
-``SCRUB_RATE`` - 16 memory cycles after the cycle in which the previous scrub
-RD left the scheduler, and only once the previous scrub has ended. The 16
+``SCRUB_RATE`` - 18 memory cycles after the cycle in which the previous scrub
+RD left the scheduler, and only once the previous scrub has ended. The 18
 cycles are the time from the take of an unloaded scrub read to its RD under
 the closed page policy at the reset timing, so unloaded scrub RDs are then
 exactly ``SCRUB_RATE`` memory cycles apart. A scrub read that is ready

@@ -43,7 +43,7 @@ module lmb_admit_scrub
 
   // Unloaded memory cycles from the take of a scrub address to its RD under the closed page
   // policy at the reset timing
-  localparam logic [16:0] ISSUE_LEAD = 17'd16;
+  localparam logic [16:0] ISSUE_LEAD = 17'd18;
 
   logic busy_q, data_wait_q, wb_want_q, hit_q, fill_wait_q, issue_wait_q;
   logic [ADDR_W-1:0] addr_q;

@@ -481,8 +481,8 @@ async def test_scrub_skips(dut):
 
 
 # Scrub pace from the specification: no scrub RD less than SCRUB_RATE cycles after the previous
-# one, and the next address taken SCRUB_RATE - 16 cycles after the previous scrub RD
-SCRUB_ISSUE_LEAD = 16
+# one, and the next address taken SCRUB_RATE - 18 cycles after the previous scrub RD
+SCRUB_ISSUE_LEAD = 18
 
 
 @cocotb.test()
