@@ -291,8 +291,10 @@ A read entry with ``scrub`` set ranks below every other candidate of its
 class: it is picked only when no other read can take the column or the
 ACT and PRE pick, its QoS class is ignored and it is never counted as
 overdue. Its RD carries ``dram_cmd_t.scrub``. While ``scrub_hold_i`` is high
-in a cycle, no scrub read takes the column pick of that cycle, so no scrub RD
-is on ``cmd_o`` in the next one. Its ACT or PRE is not held.
+in a cycle, no scrub read takes the column pick of that cycle, whose RD would
+be on ``cmd_o`` two cycles later. The issue stage checks a copy of the hold
+registered a cycle later, so a scrub RD picked just before the hold rose is
+still kept back. Its ACT or PRE is not held.
 
 Other behavior
 --------------

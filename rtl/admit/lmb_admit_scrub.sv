@@ -54,12 +54,13 @@ module lmb_admit_scrub
 
   assign wb_ok = done_i.valid && done_i.ce && !done_i.ue && !hit_q && !host_write_i;
 
-  // A scheduler pick of cycle t is on cmd_i in t + 1, so the hold of t is low once that RD
-  // would be SCRUB_RATE cycles after the last one. SCRUB_RATE 0 holds nothing, because a
-  // read queued before the walk stopped must still drain.
+  // A scheduler pick of cycle t is on cmd_i in t + 2, so the hold of t is low once that RD
+  // would be SCRUB_RATE cycles after the last one. The scheduler's issue stage checks its own
+  // copy a cycle later. SCRUB_RATE 0 holds nothing, because a read queued before the walk
+  // stopped must still drain.
   always_comb begin
-    if (read_issued_i) hold_d = {1'b0, rate_i} > 17'd2;
-    else hold_d = {1'b0, rate_i} > {1'b0, since_rd_q} + 17'd2;
+    if (read_issued_i) hold_d = {1'b0, rate_i} > 17'd3;
+    else hold_d = {1'b0, rate_i} > {1'b0, since_rd_q} + 17'd3;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

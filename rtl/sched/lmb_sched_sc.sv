@@ -501,8 +501,16 @@ module lmb_sched_sc
     end
   end
 
+  // Scrub hold of the issue stage, a cycle after the pick stage saw it
+  logic scrub_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) scrub_hold_q <= 1'b0;
+    else scrub_hold_q <= scrub_hold_i;
+  end
+
   assign col_valid = pend_col_any && col_ready && (col_ok != '0) &&
-                     !(scrub_hold_i && !col_write && col_entry.scrub);
+                     !(scrub_hold_q && !col_write && col_entry.scrub);
   assign row_valid = pend_row_any && (row_ok != '0);
 
   logic [HALVES-1:0] col_left, col_half_bit;

@@ -146,6 +146,7 @@ class AdmitEnv:
         self.hold_scrub_done = False
         self.scrub_done_log = []  # (cycle, ce, ue) of every scrub_done_i pulse
         self.scrub_held = 0  # cycles in which scrub_hold_o kept a queued scrub read back
+        self.scrub_hold_late = 0
         self.rank_out = 0
         self.rank_asleep = 0
         self.errors = []
@@ -502,12 +503,14 @@ class AdmitEnv:
         sub-channel is starved) issues writes first and lets reads go only when no write can."""
         rng = self.rng
         pol = self.policy
+        # The scheduler's issue stage checks the hold of the cycle before, as its pick stage saw it
+        hold_late, self.scrub_hold_late = self.scrub_hold_late, s["scrub_hold"]
         for c in range(NUM_SC):
             drain = bool(s["starved"] >> c & 1)
             reads = []
             if not self.hold_reads:
                 reads = [r for r in self.rdq[c] if not r["wait"] and r["bursts"]]
-                if s["scrub_hold"] and any(r.get("scrub") for r in reads):
+                if hold_late and any(r.get("scrub") for r in reads):
                     self.scrub_held += 1
                     reads = [r for r in reads if not r.get("scrub")]
             writes = []
