@@ -43,7 +43,7 @@ module lmb_admit_scrub
 
   // Unloaded memory cycles from the take of a scrub address to its RD under the closed page
   // policy at the reset timing
-  localparam logic [16:0] ISSUE_LEAD = 17'd16;
+  localparam logic [16:0] ISSUE_LEAD = 17'd18;
 
   logic busy_q, data_wait_q, wb_want_q, hit_q, fill_wait_q, issue_wait_q;
   logic [ADDR_W-1:0] addr_q;
@@ -54,12 +54,13 @@ module lmb_admit_scrub
 
   assign wb_ok = done_i.valid && done_i.ce && !done_i.ue && !hit_q && !host_write_i;
 
-  // A scheduler pick of cycle t is on cmd_i in t + 1, so the hold of t is low once that RD
-  // would be SCRUB_RATE cycles after the last one. SCRUB_RATE 0 holds nothing, because a
-  // read queued before the walk stopped must still drain.
+  // A scheduler pick of cycle t is on cmd_i in t + 2, so the hold of t is low once that RD
+  // would be SCRUB_RATE cycles after the last one. The scheduler's issue stage checks its own
+  // copy a cycle later. SCRUB_RATE 0 holds nothing, because a read queued before the walk
+  // stopped must still drain.
   always_comb begin
-    if (read_issued_i) hold_d = {1'b0, rate_i} > 17'd2;
-    else hold_d = {1'b0, rate_i} > {1'b0, since_rd_q} + 17'd2;
+    if (read_issued_i) hold_d = {1'b0, rate_i} > 17'd3;
+    else hold_d = {1'b0, rate_i} > {1'b0, since_rd_q} + 17'd3;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
