@@ -183,3 +183,192 @@ Second review
        hits and holds further hits to its bank until it has issued.
      - ``test_review::review_timeout_behind_row_hits``, ``dv/unit/sched``
        expired-request test
+
+Scheduler pipeline review
+-------------------------
+
+For the 550 MHz memory clock the scheduler's stage two was split into
+candidate, pick and issue stages, with the read or write mode registered a
+cycle ahead. We worked the cases below through that RTL cycle by cycle. A
+pick made in cycle *n* is in the issue stage in *n* + 1 and on ``cmd_o`` in
+*n* + 2, and the timing set is the reset one (DDR5-4400) unless a case says
+otherwise. P1 to P6 found a fault. P7 to P14 held, and they are kept because
+a later change to the pipeline could break them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 30 28
+
+   * - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - P1. An unloaded scrub read under the closed page policy now takes 18
+       memory cycles from its take to its RD instead of 16. Its ACT passes
+       one more stage, and its RD is picked on the T_RCD permission of the
+       cycle before, so it issues a cycle after T_RCD allows. Admission still
+       takes the next address ``SCRUB_RATE`` - 16 cycles after the previous
+       scrub RD, so unloaded scrub RDs are ``SCRUB_RATE`` + 2 cycles apart
+       (202 at a rate of 200). The interface specification (Scrub walk and
+       rate) says exactly ``SCRUB_RATE``. A scrub read whose row is open
+       waits for ``scrub_hold_i`` and issues at ``SCRUB_RATE`` + 1, because
+       the pick stage already applies the hold that is meant for the cycle
+       before ``cmd_o``.
+     - spec deviation, failing test
+     - Open. The lead of 16 becomes 18 in ``lmb_admit_scrub``, in the
+       interface specification, in the admission document and in the
+       admission unit test. Admission also gives the pick stage a second hold
+       formed from the counter plus three instead of plus two, and the issue
+       stage keeps the present one. Both are needed for exact spacing under
+       every page policy.
+     - ``test_scrub::scrub_walk`` asserts a median gap equal to the rate, so
+       it is expected to fail on this version (not run for this review).
+       ``dv/unit/admit`` scrub pace test once its lead is changed
+   * - P2. A 256-byte read to one bank issues its four RD 16 tCK apart. The
+       DRAM allows 11 tCK (T_CCD_L), which the command slots round to 12, and
+       the two-cycle stage two reached 12. Separate row-hit requests to one
+       bank are now 20 tCK apart (16 before), because stage one registers its
+       winner from the state before the previous request was removed. A
+       single-bank stream therefore fills 47% of the data bus with 256-byte
+       reads and 40% with 64-byte reads, against 62% and 50% before and 67%
+       that the DRAM allows. The default address map puts consecutive
+       256-byte blocks on different sub-channels, ranks and banks (address
+       bits 8 to 14), so random and sequential traffic and the bandwidth
+       targets do not see this. The loss falls on traffic that comes back to
+       one bank at a 32 KB stride and on the latency of multi-burst reads
+       (P3).
+     - performance
+     - Accepted for the targets, and the scheduler document states the
+       limit. If hot banks matter, the issue stage can keep a column pick
+       that is not its entry's last burst and issue the next burst from it
+       once T_CCD_L allows, with the done bit bypassed, which gives 12 tCK
+       again.
+     - No test measures a single-bank stream. A sched unit test of 256-byte
+       reads to one bank that asserts the burst spacing would cover it.
+   * - P3. ``test_perf`` latency uses 64-byte reads only. The specification
+       subtracts T_RCD + CL + 8 tCK as DRAM time, and the read return path
+       sends a response only once all its sectors are in, so the three burst
+       gaps of a 256-byte read count as time in the buffer. Adding them to
+       the 64-byte figure gives about 53.7 link cycles for an unloaded
+       256-byte read on this version (41.2 + 48 tCK) and about 48.5 before
+       it (39.1 + 36 tCK). These are estimates, not measurements.
+     - target at risk, not measured
+     - Open. The specification should say which read size the target
+       applies to, or count the T_CCD_L gaps of a multi-burst read as DRAM
+       time. The burst chaining of P2 would take 12 tCK off.
+     - none yet. ``test_perf`` latency would need trials of 256 bytes.
+   * - P4. A WR of rank 0 is in slot 0 of cycle *n*, and a RD of rank 1 is
+       the only column candidate. T_WTR_RANK (10 tCK) allows the RD in slot 1
+       of *n* + 2 and the issue stage would grant it, but the pick stage keeps
+       every column of the other direction out behind a column on ``cmd_o``.
+       The RD is picked in *n* + 1 and issues in slot 0 of *n* + 3, 12 tCK
+       after the WR. The scheduler document says the pick stage keeps out
+       only columns and ACTs to the bank group of the one on ``cmd_o``, while
+       the RTL also compares T_CCD_S, T_RTR_RANK, T_WTW_RANK and T_RRD_S.
+     - performance (2 tCK at such a turnaround), document mismatch
+     - Open. Compare T_WTR_RANK, T_WTR_S, T_WTR_L and T_RTW with the gap as
+       the other limits are compared, instead of refusing every change of
+       direction, and describe the filter as built.
+     - none. A sched unit test in which a drain ends on one rank while reads
+       of the other rank wait would show the RD 10 tCK after the WR.
+   * - P5. The last WR of a drain to rank 0 is in slot 0 of cycle *n*, and
+       only reads of rank 0 wait. T_WTR_S (48 tCK) allows the first RD in
+       slot 0 of *n* + 12. The pick stage sees that permission in *n* + 11,
+       so the RD issues in *n* + 13, 52 tCK after the WR. Every command that
+       waits for a limit loses a memory cycle in the same way, for example
+       each RD after its own ACT (40 tCK for a T_RCD of 36), every read and
+       write turnaround, and the first command after PDX or a refresh. The
+       scheduler document says this costs no throughput, and the interface
+       specification (Power-down) gives about four memory cycles beyond T_XP
+       for a read to a rank in power-down, which is now about five.
+     - document and specification text
+     - No RTL change for the targets. ``test_perf`` bandwidth_mix measured
+       77.8% on this version against 77.9% before. The claim in the
+       scheduler document and the wake-up sentence of the specification
+       should be corrected. Flags of ``lmb_timing`` formed one more cycle
+       ahead for the pick stage would remove the lost cycle, at the cost of a
+       second compare per counter in a unit that already misses timing.
+     - ``test_perf`` bandwidth_mix and latency, sched unit bandwidth tests
+   * - P6. The pick stage reads the per-entry mode copy ``cand_write_q`` with
+       a bank number. The value is right only because every copy is equal
+       and both the queue depth and the number of banks of a sub-channel are
+       64. The register table of the scheduler document lists
+       ``cand_bank_q``, while the RTL keeps ``read_bank_q`` and
+       ``write_bank_q`` for every entry of both classes.
+     - latent, document
+     - Open. Read a copy that exists for every bank, or assert that the two
+       sizes are equal, and correct the register table.
+     - none
+   * - P7. A pick to rank 0 is made in cycle *n* while ``lmb_refresh`` offers
+       a REFab for rank 0 from *n* on. The yield is set in *n* + 1, the issue
+       stage refuses the pick on ``yield_q``, and the grant comes in *n* + 1,
+       or in *n* + 2 when the rank has a command on ``cmd_o`` in *n* + 1. A
+       rank or bank-index hold that rises between the candidate and the issue
+       stage is refused the same way, and the entry is a candidate again two
+       cycles later.
+     - none, holds
+     - None needed.
+     - ``a_grant_rank_clear``, ``a_no_column_to_held_bank``,
+       ``c_column_dropped``, sched unit refresh tests
+   * - P8. WR data deadline. The new stage sits in front of the command
+       register, and ``cmd_o`` is still that register, so ``lmb_wdata``
+       reads the SRAM from the same register as before and the first sector
+       leaves 3 cycles after the WR against a deadline of 5. The issue stage
+       checks ``slot_ready_i`` in the cycle before ``cmd_o``, as the old pick
+       stage did, so the compare-stage hold of admission still closes the
+       merge race.
+     - none, holds
+     - None needed.
+     - deadline assertions of ``lmb_wdata`` in every top-level test
+   * - P9. The last burst of an entry is picked in cycle *n*. Its bank is
+       left out of the candidate stage in *n* + 1 (pick in the issue stage)
+       and *n* + 2 (command on ``cmd_o``), and the queue has removed the entry
+       before the candidate stage of *n* + 3, so it is never picked again. No
+       command of its bank can land between the candidate and the issue
+       stage, so the issue stage reads the same entry and bank state as the
+       candidate stage.
+     - none, holds
+     - None needed.
+     - queue assertions on every decision and on the bank state of every
+       entry
+   * - P10. A timing-set swap opens between pick and issue. The issue stage
+       reads ``timing_ok_i`` in the same cycle before ``cmd_o`` as the old
+       pick stage, so the larger of the old and new limits reaches every
+       command. The spacing filter of the pick stage uses the new set only,
+       a cycle late, so inside the window it can pass a pick that the issue
+       stage then refuses. That costs a column slot and breaks no limit.
+     - none, holds
+     - None needed.
+     - ``test_reconfig::swap_read_load``, timing assertion of
+       ``lmb_sched_check``
+   * - P11. A drain starts or ends between stages. A pick keeps its class
+       through the issue stage, a column of the other class is kept out
+       behind a column on ``cmd_o``, and the bank exclusions compare banks
+       across both classes.
+     - none, holds
+     - None needed.
+     - sched unit drain and random mix tests
+   * - P12. Two command slots. No column is picked while one waits in the
+       issue stage, the column and row picks come from different banks
+       because stage one leaves one winner per bank and class, and an idle
+       precharge skips the bank of the column issued beside it.
+     - none, holds
+     - None needed.
+     - one-column and one-command-per-bank assertions of
+       ``lmb_sched_check``
+   * - P13. Read after write to one address. The read becomes ready when the
+       slot's last WR is reported on ``s2q_o``, which is the cycle the WR is
+       on ``cmd_o``, so its RD comes at least five cycles after that WR.
+     - none, holds
+     - None needed.
+     - ``test_order::same_address``, sched unit scoreboard
+   * - P14. Budgets. An unloaded 64-byte read to a closed bank gets its ACT
+       one cycle later through the issue stage and its RD one cycle past
+       T_RCD, 8 tCK or 2.1 link cycles in all, so the last latency figure of
+       39.1 becomes about 41.2 against 48. The WR data lead is unchanged, and
+       the timing-set commit figure (224 cycles, counted to the first command
+       that only the new set allows) grows by one or two cycles against
+       1,000.
+     - none, holds
+     - None needed.
+     - ``test_perf`` latency, ``test_reconfig::commit_latency``
