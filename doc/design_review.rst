@@ -249,8 +249,8 @@ a later change to the pipeline could break them.
        subtracts T_RCD + CL + 8 tCK as DRAM time, and the read return path
        sends a response only once all its sectors are in, so the three burst
        gaps of a 256-byte read count as time in the buffer. Adding them to
-       the 64-byte figure gives about 53.7 link cycles for an unloaded
-       256-byte read on this version (41.2 + 48 tCK) and about 48.5 before
+       the 64-byte figure gives about 53.6 link cycles for an unloaded
+       256-byte read on this version (41.1 + 48 tCK) and about 48.5 before
        it (39.1 + 36 tCK). These are estimates, not measurements.
      - target at risk, not measured
      - Open. The specification should say which read size the target
@@ -364,8 +364,9 @@ a later change to the pipeline could break them.
      - ``test_order::same_address``, sched unit scoreboard
    * - P14. Budgets. An unloaded 64-byte read to a closed bank gets its ACT
        one cycle later through the issue stage and its RD one cycle past
-       T_RCD, 8 tCK or 2.1 link cycles in all, so the last latency figure of
-       39.1 becomes about 41.2 against 48. The WR data lead is unchanged, and
+       T_RCD, 8 tCK or 2.1 link cycles in all. ``test_perf`` latency measured
+       41.1 link cycles on this version against 39.1 before and a target of
+       48. The WR data lead is unchanged, and
        the timing-set commit figure (224 cycles, counted to the first command
        that only the new set allows) grows by one or two cycles against
        1,000.
