@@ -192,7 +192,7 @@ candidate, pick and issue stages, with the read or write mode registered a
 cycle ahead. We worked the cases below through that RTL cycle by cycle. A
 pick made in cycle *n* is in the issue stage in *n* + 1 and on ``cmd_o`` in
 *n* + 2, and the timing set is the reset one (DDR5-4400) unless a case says
-otherwise. P1 to P6 found a fault. P7 to P14 held, and they are kept because
+otherwise. P1 to P6 found a fault, and P1 is fixed. P7 to P14 held, and they are kept because
 a later change to the pipeline could break them.
 
 .. list-table::
@@ -215,15 +215,14 @@ a later change to the pipeline could break them.
        the pick stage already applies the hold that is meant for the cycle
        before ``cmd_o``.
      - spec deviation, failing test
-     - Open. The lead of 16 becomes 18 in ``lmb_admit_scrub``, in the
-       interface specification, in the admission document and in the
-       admission unit test. Admission also gives the pick stage a second hold
-       formed from the counter plus three instead of plus two, and the issue
-       stage keeps the present one. Both are needed for exact spacing under
-       every page policy.
-     - ``test_scrub::scrub_walk`` asserts a median gap equal to the rate, so
-       it is expected to fail on this version (not run for this review).
-       ``dv/unit/admit`` scrub pace test once its lead is changed
+     - Fixed. Admission takes the next address ``SCRUB_RATE`` - 18 cycles
+       after the previous scrub RD, in ``lmb_admit_scrub``, the interface
+       specification, the admission document and its unit test. Admission
+       forms ``scrub_hold_o`` for a pick two cycles ahead of ``cmd_i``
+       (counter plus three), and the issue stage checks its own copy of it,
+       registered a cycle later.
+     - ``test_scrub::scrub_walk`` (median and shortest gap equal to the rate
+       at 200), ``dv/unit/admit`` scrub pace test
    * - P2. A 256-byte read to one bank issues its four RD 16 tCK apart. The
        DRAM allows 11 tCK (T_CCD_L), which the command slots round to 12, and
        the two-cycle stage two reached 12. Separate row-hit requests to one
