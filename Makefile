@@ -249,3 +249,50 @@ formal-run-%:
 	      sed 's/^.*summary: */  /'; fi; \
 	  exit 1; \
 	fi
+
+# Gate-level checks of the synthesized lmb_top, run outside CI like make synth. NETLIST
+# names the netlist, by default the one of make synth, which is synthesized first when it
+# is missing. make gls runs one top-level test on it in Verilator, and make xcheck resets
+# it from an unknown state in Icarus. Both use the platform's cell models and the RAM
+# models of rtl/sim.
+GATE := $(BUILD)/gate
+TOP_NETLIST := $(BUILD)/synth/results/asap7/lmb_top/base/1_2_yosys.v
+NETLIST ?= $(TOP_NETLIST)
+ASAP7_CELLS ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELL_MODELS = $(addprefix $(ASAP7_CELLS)/,asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v \
+  asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v)
+GLS_MODULE ?= data
+GLS_TESTCASE ?= random_data
+GLS_OPT ?= -O1
+IVERILOG ?= iverilog
+VVP ?= vvp
+GATE_TIMEOUT ?= 3600
+GATE_MEMORY_GB ?= 12
+GATE_TIME := $(shell [ -x /usr/bin/time ] && echo '/usr/bin/time -f "%e s, %M KB peak"')
+
+.PHONY: gls xcheck
+
+$(TOP_NETLIST):
+	$(MAKE) --no-print-directory synth SYNTH_TOPS=lmb_top
+
+gls: $(NETLIST)
+	@mkdir -p $(GATE)
+	ulimit -v $$(( $(GATE_MEMORY_GB) * 1024 * 1024 )); $(GATE_TIME) timeout $(GATE_TIMEOUT) $(PYTHON) dv/gate/lmb_gate.py --netlist $(NETLIST) \
+	  --cells $(ASAP7_CELLS) --module $(GLS_MODULE) --testcase $(GLS_TESTCASE) --opt=$(GLS_OPT)
+
+# The compiler's warnings about the specify blocks of the cell models stay in the
+# compile log. Compile and run are held to GATE_MEMORY_GB of address space, because
+# Icarus needs about 14 KB per cell to compile and Verilator more, and an unbounded run
+# of the whole design would crowd out every other job on the machine.
+xcheck: $(NETLIST)
+	@mkdir -p $(GATE)
+	@echo "xcheck: compiling $(NETLIST)"; ulimit -v $$(( $(GATE_MEMORY_GB) * 1024 * 1024 )); \
+	$(GATE_TIME) timeout $(GATE_TIMEOUT) $(IVERILOG) -g2012 -o $(GATE)/xcheck.vvp -s tb_xcheck \
+	  dv/gate/tb_xcheck.sv $(NETLIST) $$(sed 's#$${LMB_ROOT}#$(LMB_ROOT)#' rtl/sim_models.f) $(CELL_MODELS) \
+	  > $(GATE)/xcheck_compile.log 2>&1; rc=$$?; tail -1 $(GATE)/xcheck_compile.log; \
+	if [ $$rc -ne 0 ]; then echo "xcheck: FAIL, the netlist does not compile (exit $$rc), log in $(GATE)/xcheck_compile.log"; exit 1; fi; \
+	$(GATE_TIME) timeout $(GATE_TIMEOUT) $(VVP) -n $(GATE)/xcheck.vvp > $(GATE)/xcheck.log 2>&1; rc=$$?; \
+	grep -E "^xcheck:|s, [0-9]+ KB peak" $(GATE)/xcheck.log; \
+	if [ $$rc -eq 124 ]; then echo "xcheck: FAIL, stopped after $(GATE_TIMEOUT) s"; exit 1; fi; \
+	if [ $$rc -ne 0 ] || ! grep -q "^xcheck: PASS" $(GATE)/xcheck.log; then \
+	  echo "xcheck: FAIL, log in $(GATE)/xcheck.log"; exit 1; fi
