@@ -254,13 +254,15 @@ formal-run-%:
 # names the netlist, by default the one of make synth, which is synthesized first when it
 # is missing. make gls runs one top-level test on it in Verilator, and make xcheck resets
 # it from an unknown state in Icarus. Both use the platform's cell models and the RAM
-# models of rtl/sim.
+# models of rtl/sim. GLS_TOP and GLS_TESTS run a unit test on a unit netlist instead.
 GATE := $(BUILD)/gate
 TOP_NETLIST := $(BUILD)/synth/results/asap7/lmb_top/base/1_2_yosys.v
 NETLIST ?= $(TOP_NETLIST)
 ASAP7_CELLS ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS = $(addprefix $(ASAP7_CELLS)/,asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v \
   asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v)
+GLS_TOP ?= lmb_top
+GLS_TESTS ?= dv/top
 GLS_MODULE ?= data
 GLS_TESTCASE ?= random_data
 GLS_OPT ?= -O1
@@ -277,8 +279,9 @@ $(TOP_NETLIST):
 
 gls: $(NETLIST)
 	@mkdir -p $(GATE)
-	ulimit -v $$(( $(GATE_MEMORY_GB) * 1024 * 1024 )); $(GATE_TIME) timeout $(GATE_TIMEOUT) $(PYTHON) dv/gate/lmb_gate.py --netlist $(NETLIST) \
-	  --cells $(ASAP7_CELLS) --module $(GLS_MODULE) --testcase $(GLS_TESTCASE) --opt=$(GLS_OPT)
+	ulimit -v $$(( $(GATE_MEMORY_GB) * 1024 * 1024 )); \
+	$(GATE_TIME) timeout $(GATE_TIMEOUT) $(PYTHON) dv/gate/lmb_gate.py --netlist $(NETLIST) --cells $(ASAP7_CELLS) \
+	  --top $(GLS_TOP) --tests $(GLS_TESTS) --module $(GLS_MODULE) --testcase $(GLS_TESTCASE) --opt=$(GLS_OPT)
 
 # The compiler's warnings about the specify blocks of the cell models stay in the
 # compile log. Compile and run are held to GATE_MEMORY_GB of address space, because

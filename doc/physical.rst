@@ -713,3 +713,178 @@ What has not been run
 OpenSTA warns (``STA-1111``) that a few XOR and XNOR arcs of the FF libraries
 have no match in the SS libraries, which come from an older release of the
 cell library. We have not checked how the fast corner times those arcs.
+
+Gate-level checks
+-----------------
+
+Two checks run on the netlist of ``lmb_top`` that ``make synth`` writes
+(``1_2_yosys.v`` under ``build/synth/results/asap7/lmb_top/base``). Neither is
+part of ``make ci``, and like ``make synth`` they are started by hand. When
+the netlist is missing, both targets call ``make synth`` first, which takes
+over an hour for the whole design. ``NETLIST`` points them at another
+netlist, for example one from another build folder.
+
+========== ========== ============================================== ===========================
+Target     Simulator  Runs                                           Passes when
+========== ========== ============================================== ===========================
+``gls``    Verilator  ``random_data`` of ``dv/top/test_data.py``     the cocotb test passes
+                      with the first seed of ``seeds.txt`` (1):
+                      bring-up, then 500 random reads and writes
+                      of 32 to 256 bytes, each response checked
+                      against the reference model
+``xcheck`` Icarus     ``dv/gate/tb_xcheck.sv``: reset from X, then   no checked output is X or
+                      256 memory cycles with two register reads      Z, and one at least was X
+                                                                     before reset
+========== ========== ============================================== ===========================
+
+``make gls`` reuses the top-level test as it is. ``dv/gate/lmb_gate.py``
+hands the netlist, the cell models and ``rtl/sim_models.f`` to the same
+runner that the RTL tests use, in place of ``rtl/lmb_top.f``. Another test of
+``dv/top`` can be picked with ``GLS_MODULE`` and ``GLS_TESTCASE``, for example
+``make gls GLS_MODULE=order GLS_TESTCASE=same_address``. With ``GLS_TOP`` and
+``GLS_TESTS`` the same target runs a unit test on a unit netlist, which is how
+we brought it up (see `Gate-level results`_). Both targets stop
+after ``GATE_TIMEOUT`` (3600 s) and are held to ``GATE_MEMORY_GB`` (12 GB)
+of address space, and a run that hits either limit fails.
+
+Cell models
+~~~~~~~~~~~
+
+Both simulators read the platform's own Verilog models of the RVT cells,
+unchanged, from ``$FLOW_HOME/platforms/asap7/verilog/stdcell``
+(``asap7sc7p5t_AO``, ``INVBUF``, ``OA`` and ``SIMPLE_RVT_TT_201020.v`` and
+``asap7sc7p5t_SEQ_RVT_TT_220101.v``). The gates are Verilog primitives and
+the flops are user-defined primitives, all with zero delay. Both simulators
+ignore the specify blocks, so these checks are functional and say nothing
+about timing. The flow's ``dff.v``, which rewrites three flops for older
+Verilator releases, is not needed, because Verilator 5.052 runs the
+primitives as they are. The RAM macros are simulated by the models in
+``rtl/sim``, as in the RTL tests.
+
+Note that the runner makes every signal public for cocotb, which for a
+netlist makes the generated code nine times larger (95 MB instead of
+10.5 MB of C++ for ``lmb_refresh``). ``make gls`` therefore turns that off and
+makes only the ports of ``lmb_top`` public (``dv/gate/lmb_gate.vlt``).
+
+Reset from X
+~~~~~~~~~~~~
+
+In Icarus every net and variable starts at X. The flop primitives of the
+cell models have no initial value and the RAM models no initial block, so
+every flop and every RAM bit stays X until it is reset or written. The
+testbench drives no input for the first 100 ps and counts the unknown bits
+on the checked outputs, which must not be zero. It then drives every input
+to 0 (``tx_ready_i`` to 1), asserts the three resets and starts the clocks
+(link 1739 ps, memory and register 1818 ps). The resets are held for 8
+register cycles and released together. After 16 memory cycles, which cover
+the reset synchronizers, every checked output is sampled on the falling edge
+of its own clock for 256 memory cycles. Halfway through, ``ID`` and
+``STATUS`` are read over APB, and each read must complete within 16 cycles
+with ``prdata_o`` known. With ``INIT_COUNT`` at its reset value of 0, the
+window covers the release of ``dram_reset_n_o``, the mode writes of rank
+setup and the first INIT flits of link bring-up.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Output
+     - Clock
+     - Checked
+   * - ``rx_ready_o``, ``tx_valid_o``, ``link_up_o``
+     - ``clk_link_i``
+     - every cycle
+   * - ``tx_flit_o[31:0]`` (kind, sequence, acknowledge, nak, credit class
+       and count)
+     - ``clk_link_i``
+     - while ``tx_valid_o`` is high
+   * - ``phy_ca_o``, ``phy_cs_n_o``, ``phy_wr_en_o``, ``phy_rd_en_o``,
+       ``dram_reset_n_o``
+     - ``clk_mem_i``
+     - every cycle
+   * - ``phy_wr_mask_o``
+     - ``clk_mem_i``
+     - beats with ``phy_wr_en_o`` high
+   * - ``pready_o``, ``pslverr_o``, ``irq_o``
+     - ``pclk_i``
+     - every cycle
+   * - ``prdata_o``
+     - ``pclk_i``
+     - the completing cycle of the two reads
+
+The payload and CRC of a flit and ``phy_wr_data_o`` are data, and X there is
+allowed until data has been written. Note that X in a gate-level netlist is
+pessimistic. A gate whose other inputs would mask an X still passes it on,
+so an X found here must be traced back to its flop before it is called a
+missing reset.
+
+Verilator has no X. In ``make gls`` the flops and RAM bits without reset
+start from random values (``+verilator+rand+reset+2``), as in the RTL tests.
+
+Cost of the simulation
+~~~~~~~~~~~~~~~~~~~~~~
+
+We measured both simulators by hand on unit netlists from
+``make synth SYNTH_TOPS=<unit>`` of the same sources, on the shared machine
+(load average about 28 on 8 cores), to predict the whole design. Cells are
+the cell instances of each netlist. Both cost about the same per cell at
+11,000 and at 87,000 cells.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Step
+     - ``lmb_refresh``, 11,493 cells
+     - ``lmb_cfg``, 87,452 cells
+     - Per cell
+   * - Icarus compile (``iverilog``), peak memory
+     - 156 MB, 2.6 s
+     - 1.19 GB, 20 s
+     - 13.6 KB
+   * - Icarus run (``vvp``), peak memory
+     -
+     - 471 MB
+     - 5.4 KB
+   * - Icarus run, time per memory cycle (three clocks running)
+     -
+     - 0.144 s
+     - 1.6 us
+   * - Verilator, ports public, peak memory and C++ written
+     - 310 MB, 10.5 MB
+     - 2.4 GB, 38 MB (no cocotb)
+     - 27 KB, 0.4 to 0.9 KB
+   * - Verilator, every signal public
+     - 559 MB, 95 MB
+     -
+     - 49 KB, 8.3 KB
+
+The last whole-design run had 1,419,037 cells. At these rates Icarus would
+need about 19 GB to compile it and 7.7 GB to run it, at about 2.3 s per
+memory cycle, so the X check would run in about 15 minutes once compiled.
+Verilator would need about 38 GB to turn it into C++, and then 0.6 to 1.3 GB
+of C++ to compile. Neither fits in 12 GB, and Verilator does not fit in the
+24 GB of the machine.
+
+Gate-level results
+~~~~~~~~~~~~~~~~~~
+
+Runs of 2026-12-21 on the shared machine. The unit netlist is that of
+``make synth SYNTH_TOPS=lmb_refresh`` of the same sources.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Run
+     - Netlist
+     - Outcome
+   * - ``make gls GLS_TOP=lmb_refresh GLS_TESTS=dv/unit/refresh
+       GLS_MODULE=refresh GLS_TESTCASE=lazy_1x,policies_1x,no_postpone_no_pullin,traffic_restart,same_bank_2x``
+     - ``lmb_refresh``, 11,493 cells
+     - all five pass, 29.5 us simulated in 85 s (about 190 memory cycles
+       a second), 196 s with the build, 379 MB peak
+   * - The same, on a copy of the netlist with the D pin of the flop
+       ``traffic_q`` tied high
+     - ``lmb_refresh`` with one pin changed
+     - all five fail (``setup_done not within 300 cycles``), 38 s

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run one top-level test of dv/top on the synthesized netlist of lmb_top."""
+"""Run a cocotb test of the RTL suite on a synthesized netlist, lmb_top by default."""
 
 import argparse
 import sys
@@ -10,7 +10,7 @@ ROOT = Path(__file__).resolve().parents[2]
 for folder in (ROOT / "dv" / "common", ROOT / "dv" / "top"):
     sys.path.insert(0, str(folder))
 
-from lmb_runner import run_sim  # noqa: E402
+from lmb_runner import BUILD, run_sim  # noqa: E402
 from lmb_top_common import seeds, top_env  # noqa: E402
 
 CELL_MODELS = (
@@ -28,13 +28,26 @@ CELL_MODELS = (
 VERILATOR_ARGS = ["-Wno-SPECIFYIGN", "-Wno-TIMESCALEMOD", "-Wno-UNOPTFLAT"]
 
 
+def ports_only(top, folder):
+    """The runner makes every signal public, which for a netlist multiplies the generated
+    code about nine times, so only the ports of the top are made public."""
+    folder.mkdir(parents=True, exist_ok=True)
+    config = folder / "ports.vlt"
+    lines = ["`verilator_config"]
+    lines += [f'public_flat_rw -module "{top}" -var "*{suffix}"' for suffix in ("_i", "_ni", "_o")]
+    config.write_text("\n".join(lines) + "\n")
+    return ["--no-public-flat-rw", str(config)]
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--netlist", type=Path, required=True)
     parser.add_argument("--cells", type=Path, required=True, help="folder of the ASAP7 Verilog cell models")
-    parser.add_argument("--module", default="data", help="dv/top/test_<module>.py")
-    parser.add_argument("--testcase", default="random_data")
-    parser.add_argument("--seed", type=int, help="the first seed of the test in seeds.txt by default")
+    parser.add_argument("--top", default="lmb_top")
+    parser.add_argument("--tests", type=Path, default=ROOT / "dv" / "top", help="folder of the test module")
+    parser.add_argument("--module", default="data", help="test_<module>.py in the tests folder")
+    parser.add_argument("--testcase", default="random_data", help="one cocotb test, or several with commas")
+    parser.add_argument("--seed", type=int, help="by default the first seed of seeds.txt, or 1")
     parser.add_argument("--build-jobs", type=int, default=2)
     parser.add_argument("--opt", default="-O1", help="compiler optimization of the model")
     args = parser.parse_args()
@@ -44,13 +57,20 @@ def main():
     if missing:
         sys.exit(f"gls: missing {', '.join(str(path) for path in missing)}")
 
-    seed = args.seed if args.seed is not None else seeds(args.testcase)[0]
-    sources = [args.cells / name for name in CELL_MODELS] + [args.netlist.resolve()]
+    testcases = args.testcase.split(",")
+    seed = args.seed
+    if seed is None:
+        try:
+            seed = seeds(testcases[0])[0]
+        except KeyError:
+            seed = 1
+    name = f"gate_{args.top}"
+    sources = [args.cells / cell for cell in CELL_MODELS] + [args.netlist.resolve()]
+    build_args = ports_only(args.top, BUILD / name) + VERILATOR_ARGS + ["-CFLAGS", args.opt]
     start = time.monotonic()
-    run_sim("gate_lmb", "lmb_top", f"test_{args.module}", ROOT / "dv" / "top",
-            filelists=["sim_models.f"], sources=sources, seed=seed, testcase=args.testcase,
-            extra_env=top_env(), build_args=VERILATOR_ARGS + ["-CFLAGS", args.opt],
-            build_jobs=args.build_jobs)
+    run_sim(name, args.top, f"test_{args.module}", args.tests.resolve(), filelists=["sim_models.f"],
+            sources=sources, seed=seed, testcase=testcases, extra_env=top_env(),
+            build_args=build_args, build_jobs=args.build_jobs)
     print(f"gls: test_{args.module} {args.testcase} seed {seed} passed on {args.netlist} "
           f"in {time.monotonic() - start:.0f} s")
 
