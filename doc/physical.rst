@@ -764,7 +764,8 @@ primitives as they are. The RAM macros are simulated by the models in
 Note that the runner makes every signal public for cocotb, which for a
 netlist makes the generated code nine times larger (95 MB instead of
 10.5 MB of C++ for ``lmb_refresh``). ``make gls`` therefore turns that off and
-makes only the ports of ``lmb_top`` public (``dv/gate/lmb_gate.vlt``).
+makes only the ports of the top public, through a Verilator configuration
+file that ``lmb_gate.py`` writes into the build folder.
 
 Reset from X
 ~~~~~~~~~~~~
@@ -858,13 +859,24 @@ the cell instances of each netlist. Both cost about the same per cell at
      - 559 MB, 95 MB
      -
      - 49 KB, 8.3 KB
+   * - Verilator run under cocotb, memory cycles a second
+     - about 190
+     -
+     - 0.46 us per cycle
 
 The last whole-design run had 1,419,037 cells. At these rates Icarus would
 need about 19 GB to compile it and 7.7 GB to run it, at about 2.3 s per
 memory cycle, so the X check would run in about 15 minutes once compiled.
 Verilator would need about 38 GB to turn it into C++, and then 0.6 to 1.3 GB
 of C++ to compile. Neither fits in 12 GB, and Verilator does not fit in the
-24 GB of the machine.
+24 GB of the machine. Even if it did, the cocotb run of ``lmb_refresh``
+advanced about 190 memory cycles a second, so at 123 times the cells a
+microsecond of ``random_data`` would take about 6 minutes.
+
+We tried two ways to make Icarus smaller. Stripping the source attributes of
+the netlist changes nothing. Flattening the combinational cells into
+assignments with Yosys saves only 13 % at ``lmb_cfg``, because the flops
+keep their own scopes, so the checks keep the cell models as they are.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
@@ -879,8 +891,8 @@ Runs of 2026-12-21 on the shared machine. The unit netlist is that of
    * - Run
      - Netlist
      - Outcome
-   * - ``make gls GLS_TOP=lmb_refresh GLS_TESTS=dv/unit/refresh
-       GLS_MODULE=refresh GLS_TESTCASE=lazy_1x,policies_1x,no_postpone_no_pullin,traffic_restart,same_bank_2x``
+   * - ``make gls GLS_TOP=lmb_refresh NETLIST=<its 1_2_yosys.v>
+       GLS_TESTS=dv/unit/refresh GLS_MODULE=refresh GLS_TESTCASE=lazy_1x,policies_1x,no_postpone_no_pullin,traffic_restart,same_bank_2x``
      - ``lmb_refresh``, 11,493 cells
      - all five pass, 29.5 us simulated in 85 s (about 190 memory cycles
        a second), 196 s with the build, 379 MB peak
