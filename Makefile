@@ -292,8 +292,10 @@ xcheck: $(NETLIST)
 	@echo "xcheck: compiling $(NETLIST)"; ulimit -v $$(( $(GATE_MEMORY_GB) * 1024 * 1024 )); \
 	$(GATE_TIME) timeout $(GATE_TIMEOUT) $(IVERILOG) -g2012 -o $(GATE)/xcheck.vvp -s tb_xcheck \
 	  dv/gate/tb_xcheck.sv $(NETLIST) $$(sed 's#$${LMB_ROOT}#$(LMB_ROOT)#' rtl/sim_models.f) $(CELL_MODELS) \
-	  > $(GATE)/xcheck_compile.log 2>&1; rc=$$?; tail -1 $(GATE)/xcheck_compile.log; \
-	if [ $$rc -ne 0 ]; then echo "xcheck: FAIL, the netlist does not compile (exit $$rc), log in $(GATE)/xcheck_compile.log"; exit 1; fi; \
+	  > $(GATE)/xcheck_compile.log 2>&1; rc=$$?; \
+	if [ $$rc -ne 0 ]; then tail -5 $(GATE)/xcheck_compile.log; \
+	  echo "xcheck: FAIL, the netlist does not compile (exit $$rc), log in $(GATE)/xcheck_compile.log"; exit 1; fi; \
+	tail -1 $(GATE)/xcheck_compile.log; \
 	$(GATE_TIME) timeout $(GATE_TIMEOUT) $(VVP) -n $(GATE)/xcheck.vvp > $(GATE)/xcheck.log 2>&1; rc=$$?; \
 	grep -E "^xcheck:|s, [0-9]+ KB peak" $(GATE)/xcheck.log; \
 	if [ $$rc -eq 124 ]; then echo "xcheck: FAIL, stopped after $(GATE_TIMEOUT) s"; exit 1; fi; \
