@@ -900,3 +900,10 @@ Runs of 2026-12-21 on the shared machine. The unit netlist is that of
        ``traffic_q`` tied high
      - ``lmb_refresh`` with one pin changed
      - all five fail (``setup_done not within 300 cycles``), 38 s
+
+Neither target has run on a netlist of ``lmb_top``. The whole-design
+synthesis of these sources was still in its ABC mapping when the runs above
+were made, and at the rates of `Cost of the simulation`_ neither simulator
+fits the whole design in 12 GB. So ``make xcheck`` has not yet reset any
+netlist of ``lmb_top`` from X, and the release gate's two gate-level checks
+are not met.
