@@ -253,8 +253,10 @@ pnr-table:
 	$(PYTHON) scripts/pnr_table.py --pnr $(BUILD)/pnr --doc doc/physical.rst $(PNR_TOPS)
 
 # Formal proofs of the replay buffer and the commit boundary, one run per task
-# of every formal/*.sby, FORMAL_JOBS at once. A failed, undecided or timed-out run
-# fails the target. The commit-boundary bmc takes 1,100 to 1,400 s on a loaded machine.
+# of every formal/*.sby, FORMAL_JOBS at once. sby keeps one status database for the tasks of
+# one file under its prefix, and two of them running at once can spoil it, so every
+# task gets a prefix of its own. A failed, undecided or timed-out run
+# fails the target. The commit-boundary bmc took 659 s on a loaded machine.
 SBY ?= sby
 FORMAL_TIMEOUT ?= 3600
 FORMAL_JOBS ?= 2
@@ -270,8 +272,8 @@ formal:
 
 formal-run-%:
 	@name=$(word 1,$(subst ., ,$*)); task=$(word 2,$(subst ., ,$*)); \
-	dir=$(BUILD)/formal/$${name}_$$task; \
-	( cd formal && timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(BUILD)/formal/$$name $$name.sby $$task ) \
+	dir=$(BUILD)/formal/$$task/$${name}_$$task; mkdir -p $(BUILD)/formal/$$task; \
+	( cd formal && timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(BUILD)/formal/$$task/$$name $$name.sby $$task ) \
 	  > $$dir.log 2>&1; rc=$$?; \
 	mode=$$(sed -n 's/^mode[[:space:]]*//p' $$dir/config.sby 2>/dev/null); \
 	depth=$$(sed -n 's/^depth[[:space:]]*//p' $$dir/config.sby 2>/dev/null); \

@@ -30,7 +30,10 @@ for example::
 
 A counterexample, an undecided proof, or a run longer than ``FORMAL_TIMEOUT``
 (3,600 s unless set) fails the target. Work folders, logs and traces are placed in
-``build/formal/<file>_<task>``.
+``build/formal/<task>/<file>_<task>``. Every task gets a folder of its own,
+because sby keeps one status database for the tasks of a file under their
+common prefix, and two tasks writing it at once made one of them stop with a
+database error.
 
 The bounded link tasks run on the bit-level engine of ABC (``bmc3``), which
 reaches depth 14 in well under a minute where the SMT engine takes several
