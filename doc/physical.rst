@@ -165,6 +165,23 @@ because inside ``lmb_top`` they are driven straight from a register of the
 neighbouring unit. We keep it, so that a unit that meets timing alone leaves
 its neighbour the same share of the cycle.
 
+In layout the port delays change their reference once the clock tree is
+built. A port delay counts from the ideal clock edge, but with propagated
+clocks every register of the unit sees the edge one insertion delay later
+(255 to 480 ps in ``lmb_link`` at the slow corner). An input bit that feeds a
+register straight would then need the whole insertion delay in hold buffers,
+and an output would lose it from its setup budget, although the register on
+the other side of the port hangs on the same top-level tree. So before clock
+tree synthesis ``syn/port_clock.tcl`` (the flow's ``PRE_CTS_TCL`` hook) sets
+the delays of every port again, with the same values, from the clock pin of
+the register on our side of it: for an input the register its earliest path
+reaches, for an output the register that launches it. A port whose path ends
+at another port keeps the ideal edge. Until the tree exists the clocks are
+ideal and nothing changes. On the placed ``lmb_link`` the worst hold slack
+after clock tree synthesis went from -413.2 ps (WC) and -288.1 ps (BC) to
+-8.5 ps and -32.8 ps, which the flow's hold repair then fixed with 307
+buffers.
+
 Timing exceptions
 -----------------
 
@@ -680,6 +697,22 @@ which missed by 236.1 ps on its own, meets timing here, because inside
 ``lmb_top`` its inputs come straight from registers instead of the 30 % input
 delay.
 
+The previous version, with rank maintenance complete and the re-timing
+below in place, was synthesized whole with the same configuration and timed as
+mapped. It had 1,339,694 cells and met the link clock by +220.5 ps and the
+register clock by +162.6 ps, and missed the memory clock by 1,139.1 ps with
+1,360 failing endpoints (313 in ``lmb_sched``, 1,024 in ``lmb_timing``, 23 in
+``lmb_refresh``). The worst path ran from ``use_write_q`` of sub-channel 0
+through the scheduler's column pick into ``cmd_o``, with about 1.2 ns of it in
+a chain of 21 ``BUFx2`` for the fan-out of that register and about 1.65 ns of
+logic after it. In ``lmb_timing`` each ``bounds_q`` bit drove the bank trackers
+of a sub-channel through one ``INVx1`` (-446.2 ps), and in ``lmb_refresh`` a
+rank's offer reached ``levels_q`` (-134.8 ps). The scheduler's pick stage was
+then split in two, the bank limits copied per rank and bank group, and the
+refresh levels formed ahead of the grant (the unit documents give the unit
+figures). A whole-design run of those sources was started and had not
+finished when they landed.
+
 Units after re-timing
 ---------------------
 
@@ -937,12 +970,16 @@ placed cleanly and then stopped in the clock tree step. Its hold repair found
 hold buffers and stopped at the resizer's buffer limit (``RSZ-0060``). The
 failing endpoints are registers fed straight from input ports
 (``u_rx.in_flit_q``, ``u_tx.u_rsp_queue.mem_q``) and the reset removal checks
-of ``u_tx.timer_q``. The cause lies in the port constraints. A minimum input
-delay of 0 counts from the ideal clock edge, while after clock tree synthesis
-the capturing register sees the clock one insertion delay later, so every
-such path is short by about the insertion delay. Before placement the clocks
-are ideal and the same paths met hold. The run has no table row, because it
-did not finish.
+of ``u_tx.timer_q``. The cause lay in the port constraints, and the port
+delays are now taken from the register clock pins after the clock tree step
+(see `Constraints`_). The same run was resumed from its placement with that
+change. The clock tree step then found no setup violation and 264 hold
+endpoints, which 307 hold buffers repaired, and global routing repaired 112
+more hold endpoints with 322 buffers and found no antenna violation. Detailed
+routing took 25 minutes for pin access and was stopped in its first
+iteration, 70 % through with 2,914 violations left for the later iterations,
+because its 12 GB of memory were needed by other builds. The run has no table
+row, because it did not finish.
 
 What has not been run
 ---------------------
@@ -952,8 +989,9 @@ What has not been run
   flattened speed script and was stopped. Their figures come from the
   whole-design run above.
 - Synthesis of the whole design with the electrical repair before timing.
-- Layout of every unit except ``lmb_refresh`` and the full-size ``lmb_link``
-  (see `Layout results`_). ``lmb_rdret``, ``lmb_pktdec`` and ``lmb_phyif``
+- A finished layout of any unit of this version. The full-size ``lmb_link``
+  was stopped in detailed routing and a trial of ``lmb_refresh`` did not
+  finish (see `Layout results`_). ``lmb_rdret``, ``lmb_pktdec`` and ``lmb_phyif``
   have no reduced size below 40,000 cells, and at full size ``lmb_rdret`` is
   expected to need more memory than the machine has.
 - The gate-level checks that sign-off also asks for (a top-level test on the
