@@ -33,15 +33,18 @@ serves requests of 32 to 256 bytes.
   count of a new slot is a balanced adder tree over registered state.
 - Per sub-channel read and write queues with per-bank selection (one triangle
   of each age and same-bank matrix is stored), a two-stage FR-FCFS scheduler
-  (timeout, QoS class, row hit, age) whose second stage is split into a
-  registered candidate stage and a pick stage, write drain between water
-  marks, closed, open and idle-timeout page policies, two command slots per
-  memory cycle, and decisions reported to the queues from the command
-  register.
+  (timeout, QoS class, row hit, age) pipelined as mode, candidate, pick and
+  issue stages (the read or write mode registered a cycle ahead in a copy per
+  entry, the pick checked against the spacing the command on `cmd_o` leaves,
+  the issue stage checked exactly against the timing permissions), write
+  drain between water marks, closed, open and idle-timeout page policies, two
+  command slots per memory cycle, and decisions reported to the queues from
+  the command register.
 - Timing set A and B registers with every constraint of the interface
   specification tracked per bank, bank group, rank and sub-channel, and column
   spacings below 8 tCK applied as 8. Each limit is compared a cycle ahead into
-  a registered flag, so a permission is an AND of flags.
+  a registered flag, so a permission is an AND of flags, and every rank and
+  bank group keeps its own copy of the bank limits next to its four banks.
 - Rank maintenance in lmb_refresh, offered to the scheduler's free command
   slot from registered offers and granted once the scheduler's registered
   yield keeps requests off the rank: all-bank refresh with postponement and pull-in
@@ -77,8 +80,11 @@ serves requests of 32 to 256 bytes.
   datapath reset. A commit's answer is kept in the memory domain and sent
   again after a register reset, and the register side takes only the first
   answer after a commit or a register reset. A refresh-rate or retirement
-  step that waits 65,536 memory cycles on the ranks ends the commit with
-  `COMMIT_RESULT` 3 and `INT_STATUS.COMMIT_TIMEOUT`.
+  step that waits longer than `COMMIT_WAIT` memory cycles on the ranks (65,536
+  after reset) ends the commit with `COMMIT_RESULT` 3 and
+  `INT_STATUS.COMMIT_TIMEOUT`. A request to a rank that is being retired or
+  returned to service gets an error response or is served, in class order, as
+  the interface specification states.
 
 What is not built yet is in the known-issues list below.
 
@@ -88,19 +94,20 @@ Each figure is a measurement of the make target named beside it, on the
 statement of work's targets. The tests print each figure as a `FIGURE` line
 and assert its target, and `make figures` collects the lines of the last
 `make test` into `build/figures.txt`. The figures below are those of the
-last `.ci/run` of this version.
+`.ci/run` of this version on a clean clone with an empty HOME, before its last
+four commits (a formal-runner fix, two coverage-evidence lines and documents).
 
 | Figure | Measured | Target | Measured by |
 |---|---|---|---|
-| Unloaded read latency, link cycles, DRAM time excluded, worst trial that met no maintenance | 39.1 (19 trials; the 5 trials that waited behind a refresh, worst 201.1, are reported apart) | at most 48 | `make test`, `dv/top/test_perf.py` latency |
-| Random 64-byte reads, data-bus occupancy, lower of the two sub-channels | 84.9% (sub-channel 0: 86.3%) | at least 70% | `make test`, `dv/top/test_perf.py` bandwidth_read |
-| Random 2:1 read/write mix, data-bus occupancy, lower of the two sub-channels | 77.9% (sub-channel 0: 83.4%) | at least 60% | `make test`, `dv/top/test_perf.py` bandwidth_mix |
+| Unloaded read latency, link cycles, DRAM time excluded, worst trial that met no maintenance | 41.1 (19 trials; the 5 trials that waited behind a refresh, worst 202.1, are reported apart) | at most 48 | `make test`, `dv/top/test_perf.py` latency |
+| Random 64-byte reads, data-bus occupancy, lower of the two sub-channels | 84.6% (sub-channel 0: 85.7%) | at least 70% | `make test`, `dv/top/test_perf.py` bandwidth_read |
+| Random 2:1 read/write mix, data-bus occupancy, lower of the two sub-channels | 77.8% (sub-channel 0: 83.2%) | at least 60% | `make test`, `dv/top/test_perf.py` bandwidth_mix |
 | Downstream link bytes per read, packets of eight reads in 64 KB | 8.000 | at most 8 | `make test`, `dv/top/test_perf.py` link_overhead |
-| Upstream link occupancy at the random-read figure | 100.0% (73.1% in the mix run) | none | `make test`, `dv/top/test_perf.py` bandwidth_read |
+| Upstream link occupancy at the random-read figure | 99.7% (73.3% in the mix run) | none | `make test`, `dv/top/test_perf.py` bandwidth_read |
 | Timing-set commit under full random-read load, memory cycles (upper bound of the specification's count) | 224 (window 182) | within 1,000 | `make test`, `dv/top/test_reconfig.py` commit_latency |
-| RTL line and branch coverage (partial run of 46 tests) | 92.3% of lines, 95.8% of branches, four units under 90% | at least 90% | `make coverage` (doc/coverage.rst) |
-| Whole design at the slow corner before layout, worst setup slack, ps (sources of the first maintenance stage) | memory clock -3128.5, link clock -98.6, register clock +196.0 | 0 or more | `make synth` (doc/physical.rst, Whole design) |
-| Whole design, standard cells and area (same sources) | 1,419,037 cells, 195,455 um2 with 56 RAM macros | none | `make synth` |
+| RTL line and branch coverage, whole suite of CI | 96.8% of lines, 97.8% of branches; every unit at 90% or more except lmb_sched lines (82.3%, listed); every cover point of the test plan hit | at least 90% | `make ci` (`make test`, then `make coverage`, doc/coverage.rst) |
+| Whole design at the slow corner before layout, worst setup slack, ps (previous version, as mapped) | memory clock -1,139.1 (1,360 failing endpoints: lmb_sched 313, lmb_timing 1,024, lmb_refresh 23), link clock +220.5, register clock +162.6; the run of this version had not finished at landing | 0 or more | `make synth` |
+| Units re-timed in this version, alone, worst setup slack at the slow corner with 30% port delays | lmb_timing +95.7 ps (188,020 cells), lmb_refresh +142.7 ps, lmb_sched +181.9 ps (240,503 cells, first pipelined commit) | 0 or more | `make synth SYNTH_TOPS=<unit>` (doc/timing.rst, doc/refresh.rst, doc/sched.rst) |
 
 ## Layout
 
@@ -113,26 +120,35 @@ last `.ci/run` of this version.
 | `formal/` | SymbiYosys harnesses of the replay buffer and the commit boundary |
 | `syn/` | Elaboration script, macro blackboxes, flow configuration and constraints |
 | `sw/lmb_regs.h` | Register header for software |
-| `scripts/` | Planted-fault tool, figure collector and coverage report |
+| `scripts/` | Planted-fault tool, figure collector, coverage report and layout table |
 
 ## Running
 
 The test command is `make ci`. It runs `make test` (unit and top-level cocotb
-tests on Verilator) and, beside it, `make lint` (Verilator `-Wall` and slang
-on every shipped file list), `make elab` (Yosys with `read_slang`: no latch,
-loop, undriven or multiply driven net), `make formal` (the SymbiYosys proofs
-of the replay buffer and the commit boundary) and `make mutants-ci` (the
-planted faults of every unit), then `make figures`, and fails if any of them
-fails. `.ci/run`
-installs the apt packages it uses (ccache among them) and the pinned Python
-packages of `dv/requirements.txt` (cocotb 2.1, cocotbext-apb) and calls it.
-Verilator 5, Yosys with `read_slang`, slang, SymbiYosys with Yices, eqy and
-Verible are expected on the machine.
+tests on Verilator, on models built with line and branch coverage) and, beside
+it, `make lint` (Verilator `-Wall` and slang on every shipped file list), `make
+elab` (Yosys with `read_slang`: no latch, loop, undriven or multiply driven
+net), `make formal` (the SymbiYosys proofs of the replay buffer and the commit
+boundary) and `make mutants-ci` (all 30 planted faults, each against its named
+test or eqy proof, checked against the outcome the table records), then `make
+figures` and `make coverage` (the coverage of those same runs against 90% per
+unit, the test plan's cover points and the exclusions), and fails if any of
+them fails. `.ci/run` installs the apt packages it uses (ccache among them) and
+the pinned Python packages of `dv/requirements.txt` (cocotb 2.1,
+cocotbext-apb) and calls it. Verilator 5, Yosys with `read_slang`, slang,
+SymbiYosys with Yices, eqy and Verible are expected on the machine.
+
+CI runs every test case with at least one fixed seed. `make regress` runs the
+whole set, which adds seeds 203, 205, 207, 208, 209 and 211 of `test_stress`,
+seeds 105 and 107 to 116 of `ecc_random_host` and seeds 102, 105 and 107 to
+116 of `ecc_random_scrub` (`dv/conftest.py`, `CI_SEEDS`).
 
 Outside CI, `make model` runs the Murphi models with rumur, `make synth`
 synthesis and static timing with the OpenROAD flow scripts on ASAP7, `make
-pnr` the layout of one unit, and `make coverage` the whole suite again on
-models built with line and branch coverage.
+pnr` the layout of every unit in `PNR_TOPS` one after the other (the larger
+units at the reduced sizes of doc/physical.rst), `make pnr-table` the table of
+layout results in doc/physical.rst, `make gls` a top-level test on the
+synthesized netlist and `make xcheck` a reset of the netlist from X in Icarus.
 
 ## Known issues
 
@@ -141,28 +157,42 @@ built or a weakness that was found, with its reason.
 
 | Item | Reason |
 |---|---|
-| Timing closure not shown | The whole design was last synthesized on the sources of the first stage of rank maintenance (`make synth`, doc/physical.rst, Whole design): memory clock -3128.5 ps on the loop from lmb_refresh through the scheduler's arbitration into its bank counters and the queues' hit state, link clock -98.6 ps in lmb_rdret, register clock +196.0 ps. Since then the offer of lmb_refresh is registered, the scheduler's yield is registered and its second stage split in two, and lmb_rdret and lmb_wdata are re-timed. Alone (`make synth SYNTH_TOPS=<unit>`, doc/physical.rst, Units after re-timing) lmb_rdret meets the link clock by +384.7 ps, lmb_wdata meets by +57.9 ps and lmb_timing misses by 442.1 ps, all on the fan-out of a limit register bit to 64 bank trackers, which the area script leaves unbuffered. The unit runs of lmb_sched and of the new lmb_queues did not finish, a whole-design run of the previous version stopped in a segmentation fault of yosys-abc while mapping lmb_timing, and a whole-design run of this version had not finished when it landed. lmb_admit misses by 236.1 ps alone and met timing inside lmb_top. |
+| Timing closure not shown | The previous version, synthesized whole (`make synth`, hierarchy kept, area script, timed as mapped), missed the memory clock by 1,139.1 ps: the scheduler's pick stage from `use_write_q` into `cmd_o` (about 1.65 ns of logic and a 1.2 ns buffer chain), the fan-out of the `lmb_timing` limit registers to 64 bank trackers, and a rank's offer into `levels_q` in `lmb_refresh`. In this version the scheduler's pick is split into mode, candidate, pick and issue stages, the bank limits are copied per rank and bank group, and the refresh debt levels are formed ahead of the grant. Alone these units meet the memory clock (lmb_timing +95.7 ps, lmb_refresh +142.7 ps, lmb_sched +181.9 ps on its first pipelined commit). `make synth` now times the netlist after the flow's own electrical repair (doc/physical.rst, Timing before layout). A whole-design run of these sources was started and had not finished at landing, so closure of the whole design is not shown. The netlist was not sized for speed and hold before layout is negative only on ports that feed a register straight (about -14 ps), which the layout's hold repair fixes. |
 | Whole design maps only with the ABC area script | With the speed script and a flattened design the final mapping ran almost four hours without finishing, so `syn/config.mk` keeps the hierarchy and uses the area script. The slack figures are thus of a netlist not sized for speed. |
-| yosys-abc crashes on the old lmb_timing | yosys-abc stopped with a segmentation fault mapping the lmb_timing of the previous version, alone and inside lmb_top, so that version has no unit figure and the whole-design run of it failed. The re-timed lmb_timing maps. |
-| Area | 1,419,037 cells and 195,455 um2 for the whole design of the first maintenance stage, of which lmb_queues had 440,947 cells, lmb_timing 251,757 and lmb_sched 188,039. Alone, lmb_timing is now 180,237 cells (one compare per counter and limit in each bank tracker, which the exact swap rule needs) and lmb_queues 442,184 before its stage-one select was made smaller. Past 40,000 cells, layout must run at reduced sizes or unit by unit, and none of these units has been laid out. |
+| Area | The previous version was 1,339,694 cells in `make synth`. Alone, `lmb_sched` is now 240,503 cells (the two 64 x 64 outrank matrices of its candidate stage), `lmb_timing` 188,020 (5,760 kept copies of the bank limits) and `lmb_queues` about 440,000. Past 40,000 cells, layout runs at reduced sizes (doc/physical.rst, Layout). |
 | Maintenance commands wait for the yield | The offers of lmb_refresh are registered, and the scheduler grants an offer only once the yield it registered from the previous cycle's offer keeps requests off the rank. A refresh, precharge, mode write or ZQ command therefore issues two memory cycles after the timing allows, or three when its rank has a command on `cmd_o` then. Power-down and self-refresh exit are not delayed. |
-| Same-bank commands three cycles apart | Candidates of a bank that has a command on `cmd_o` wait until the queue has counted it, so two commands to one bank are at least 3 memory cycles (12 tCK) apart. A multi-burst request loses time only where a same-bank limit is programmed below 12 tCK. |
+| Same-bank commands four cycles apart | Candidates of a bank that has a command in the issue stage or on `cmd_o` wait until the queue has counted it, so two commands to one bank are at least 4 memory cycles (16 tCK) apart, and separate row hits to one bank 20 tCK. The bursts of one 256-byte read are thus 16 tCK apart where T_CCD_L allows 12 at slot granularity. Worked through the RTL, not measured: a stream to a single bank fills about 47% of the data bus with 256-byte reads and 40% with 64-byte reads, against 67% that the DRAM allows. The default address map spreads consecutive blocks over sub-channels, ranks and banks, so the random and sequential figures are not affected. |
+| Latency target measured for 64-byte reads only | `test_perf` latency sends 64-byte reads. A 256-byte read is answered when its last burst is in, and the specification counts only T_RCD + CL + 8 as DRAM time, so the gaps between its bursts count against the 48 link cycles. Worked through the RTL, not measured: about 53.6 link cycles. |
+| Commands bound by a limit issue a cycle late | The scheduler's pick stage sees each timing permission a cycle before the issue stage that checks it, so every RD after its ACT, every turnaround and the first command after a wake-up or refresh issues one memory cycle after the limit allows (about T_XP plus five memory cycles for a read to a sleeping rank). The 2:1 mix figure moved from 77.9% to 77.8% with the change. |
+| Turnaround filter of the pick stage | Behind a column on `cmd_o` the pick stage refuses every change of direction, so a cross-rank RD behind a WR waits 12 tCK where T_WTR_RANK of 10 or less would allow it sooner (found by reading the RTL). |
 | Early WR read from the command bus | lmb_wdata reads the SRAM in the WR's own cycle, addressed from the scheduler's command register, so that register reaches the bank arbitration and `wdat_ready_o`. Alone the unit meets by +57.9 ps on that path with 30 % port delays; inside lmb_top it has not been timed. |
 | Power-down waits a little longer than needed | No PDE is decided until CL + 11 tCK after the rank's last RD and T_WR + 3 tCK after its last WR, rounded up to memory cycles, plus three cycles of the offer pipeline, a few cycles past the DDR5 minimum that the specification states. |
 | ZQCal Start can be late by one refresh | A due ZQCal Start goes ahead of any refresh that has room, but a refresh already under way finishes first, so the Start can come up to T_WR + T_RP + T_RFC after it fell due. |
 | Scrub hold only partly covered | The hold that keeps a scrub RD to `SCRUB_RATE` after the previous one was checked in the admission unit test and at the top level under the closed page policy at the reset timing (`test_scrub` scrub_walk, scrub_bandwidth_mix), and within the stress seeds; no directed top-level test uses the open page policy with scrub. |
 | ECC counts follow the responses | An event reaches its counter up to 64 register clock cycles after the last beat of its burst, so a count read right after a response can still be short. The tests read the counters once two reads agree. |
 | ECC log order within a memory cycle | Sectors of the two sub-channels decoded in the same memory cycle are logged in sub-channel order, so `LOG_ECC_ADDR` can name a burst of sub-channel 1 whose RD was 2 tCK earlier than the sub-channel 0 burst decoded beside it. The host ECC check of `test_ecc_random` accepts either burst of such a pair (seed 107 had one). |
-| Commit time-out shown only through settings | Traffic cannot hold a rank for 65,536 memory cycles (the read return path holds all 128 tags, and a write leaves the decoder only with its data), so `test_reconfig` commit_timeout_rate, commit_timeout_retire and commit_timeout_register_reset provoke the time-out with T_RFC1 and T_RFC2 as long as tREFI while the ranks owe refreshes. Each runs about 66,600 memory cycles, and took up to 936 s in the last `.ci/run`. |
+| Commit time-out shown only through settings | Traffic cannot hold a rank, so `test_reconfig` commit_timeout_rate, commit_timeout_retire and commit_timeout_register_reset provoke the time-out with T_RFC as long as tREFI and `COMMIT_WAIT` at 3,000 memory cycles (154 to 187 CPU s each). The reset value of 65,536 is only read back. |
 | Latency behind a refresh has no bound | `test_perf` latency runs 24 trials and judges each one that met no maintenance (19 in the last run) against 48 link cycles. The specification bounds only the wake-up time, so the trials whose read waited behind a refresh are reported as `latency_maintenance` and not judged. |
 | Commit figure is an upper bound | Neither event of the specification's commit count is visible at the ports, so `commit_latency` counts from the COMMIT write to the first command only the new set allows, or COMMIT_DONE if that is sooner. |
-| Commit-boundary proof bounded | `make formal` proves the sequencer's 22 port properties to depth 28 at a reduced size (rank waits of 4 cycles, limits up to 7 tCK). An unbounded PDR run decided 7 of the 22 in 13 minutes. The answer bound can first fail at cycle 37, so only its Verilator twin checks it. The harness holds the new flag of an image that carries an unanswered commit at 0, so only the lmb_cfg unit test covers the answer held back after a datapath reset. |
-| Upstream link has no margin at the read figure | In the random-read bandwidth run the upstream link is busy in 100.0% of its cycles (rounded). The read target is met, but a higher read rate could not be returned. |
-| CI takes longer than 30 minutes | The last `.ci/run` (empty HOME, 8 cores) took 3,426 s: `make test` 3,419 s (765 s of model builds, then 2,653 s running 305 tests), `make mutants-ci` 3,426 s (it judges its rows once `make test` has left their outcomes), `make formal` 790 s, `make elab` 593 s and `make lint` 399 s beside it. The new tests (three commit time-outs of up to 936 s, eight stress seeds of up to 436 s) and the slower simulation made `make test` the long pole. The aim is 30 minutes. |
-| Simulation slower than before | The top-level tests of the last `.ci/run` took 1.4 to 2.2 times their earlier wall time (for example `test_reconfig` swap_read_load 209.6 s against 94.9 s, `test_scrub` scrub_walk 537.9 s against 278.7 s). Which change costs the simulation time (the flags of the timing unit, the scheduler's stages or the build settings) has not been measured. |
-| Stress seeds are long | Each seed of `test_stress` ran 223 to 436 s in `.ci/run`, longer than the 3 minutes aimed at. A rank returning to service gets no new traffic while the return is committed, because the testbench cannot tell a status-5 answer from one served after the return while it is in flight. |
-| Coverage not complete | `make coverage` (doc/coverage.rst) has run on 46 of the tests only: 92.3% of lines and 95.8% of branches of the whole RTL, with lmb_link (89.7% of lines), lmb_refresh (88.4%), lmb_sched (78.6%) and lmb_timing (83.9% of lines, 83.8% of branches) under 90%, and one cover point of the test plan (response credits exhausted) not reached because its test was not in the run. The whole suite has not run under coverage, and coverage is not part of CI. |
+| Commit-boundary proof bounded | `make formal` checks the sequencer against a model written from the commit rules, at every port, to depth 22 (659 s on a loaded machine), at a reduced size (timing limits up to 7 tCK, wait limits up to 3). A commit that names every group, a second live commit and a live commit after a later datapath reset lie beyond that depth and are checked only by the Verilator twin of each property. The `COMMIT_WAIT` register and its crossing are covered by the lmb_cfg unit test only. |
+| Held answer behind the committed copy covered only at random | The sequencer fix for a commit written just after a datapath reset and answered by the committed copy behind it has no directed unit test. The formal model and the random twin reach it. |
+| A request sent before a return commit is not held to status 5 | The specification lets such a request wait in the block past the exit refresh, so the tests accept either answer in class order, and wait for the answers to requests sent before the window opened before they write `COMMIT`. |
+| Upstream link has no margin at the read figure | In the random-read bandwidth run the upstream link is busy in 99.7% of its cycles. The read target is met, but a higher read rate could not be returned. |
+| CI takes longer than 30 minutes | The `.ci/run` of this version (clean clone, empty HOME, eight cores shared with a whole-design synthesis) took 2,796 s: model builds 1,000 s with a cold compiler cache, 290 tests in 1,785 s (all passed), `make mutants-ci` 2,730 s beside them (24 killed, 5 equivalent, M009 waived), `make elab` 755 s, `make formal` 545 s, `make lint` 392 s. Its coverage step failed on a cover point without evidence and its formal step on a status database that two sby tasks of one file shared; both are fixed after the run (`make formal` passes alone, the coverage report passes on the run's data), and the run was not repeated. CI on two cores was not run; from CPU seconds it is estimated at 8,000 to 9,100 s without the planted faults, over the 7,000 s it must fit in. |
+| Simulation slower than before | The slowdown was all in the lmb_top model, which cocotb built with every signal public. It is now built with only its own ports public: `test_reconfig` swap_read_load fell from 139.5 to 88.7 CPU s and `test_scrub` scrub_walk from 431.9 to 179.9. The unit testbenches are still built with every signal public, because some read internal signals, and that cost was not measured. |
+| Stress seeds are long | Each seed of `test_stress` ran 179 to 288 CPU s on a loaded machine, longer than the 3 minutes aimed at, so CI runs seeds 201 and 202 and `make regress` the rest. Traffic now reaches a rank while it is retired or returned to service. |
+| Coverage of lmb_sched lines | `make ci` measures 96.8% of lines and 97.8% of branches over the whole RTL, and every unit reaches 90% except the lines of lmb_sched (82.3%, a listed shortfall in `dv/coverage/shortfalls.txt`): its unit tests do not reach the power-down, ZQ and NOP items of the command checker, and its violation branches are never taken by a correct design. |
 | ECC event counts are exact only up to 4,095 pending events | The memory side keeps two 12-bit pending counters; the logged address is that of the latest event of each kind. |
 | Link proofs are bounded | The replay-buffer properties hold to depths 16 to 30 (`make formal`); a full buffer and sequence wrap are reached only in simulation. |
 | Murphi models are cut down | The link model's default run has one flit in flight, and a run with two did not finish in ten minutes. The hazard model leaves out IDs, errors, several blocks and the second sub-channel (doc/link_model.rst, doc/hazard_model.rst). |
-| Layout and gate-level checks | `make pnr` has routed lmb_refresh only, from older sources. The synthesized netlist has not run a top-level test, nor left reset from X in Icarus. |
+| Planted fault M009 waived | The reset value of free `lmb_queues_wrq` entries can be seen only across the queues and the scheduler, which masks invalid entries, so no test can see it, and an eqy proof did not finish in 40 minutes. It is the only waiver. |
+| Admission proofs of the planted faults are long | The eqy proofs of M010, M012 and M013 are single ABC runs of 400 to 550 CPU s each, and took up to 845 s on a loaded machine against their 30-minute limit. |
+| Coverage counts of early returns | Verilator does not count a branch or case item whose only statement is `return`, so the timing and refresh functions were rewritten to return once, at the end (proved equivalent with Yosys), and their totals differ from earlier runs. |
+| Mode write after self-refresh exit in 2x mode | The specification makes the mode write the first command after SRX, so no refresh can pair the counts first, and the 2x refresh counts can be odd at that write. The DDR5 pairing rule was not checked for this case. |
+| Layout not finished for any unit | The full-size `lmb_link` (31,437 cells) passed placement, clock tree synthesis and global routing with the port delays taken from the register clock pins (doc/physical.rst, Constraints), and was stopped 70% through the first detailed-routing iteration with 2,914 violations left, because its 12 GB of memory were needed by other builds. No other unit of this version was laid out to the end, and the layout table is empty. |
+| Units laid out at full size above 40,000 cells | `lmb_rdret` (158,658 cells), `lmb_pktdec` (77,413) and `lmb_phyif` (52,967) have no package size that lints clean below 40,000 cells: the reassembly names sub-channel 1 by constant, two `lmb_pktdec_rd` assertions spell out four lanes, and the initialization sequencer takes the sub-channel from a fixed bit. `lmb_cfg` stays at 44,159 cells, because its bank-group map registers are written for three bits. `lmb_rdret` is not expected to fit in the machine at full size. |
+| Reduced layouts miss full-size fan-out | At layout size a limit bit of `lmb_timing` drives 16 bank trackers instead of 64, so a reduced layout does not show every full-size path. |
+| Gate-level checks not run on lmb_top | `make gls` and `make xcheck` pass and fail as they should on unit netlists (five `lmb_refresh` unit tests pass on its netlist and fail with one flop input tied), but neither has run on the whole design. From the cost per cell measured on units, Verilator needs about 38 GB for the 1.4 million-cell netlist and Icarus about 19 GB to compile it, over the 12 GB limit of the targets, and no reduced-size netlist of `lmb_top` has been built. |
+| Gate-level checks are functional only | Both simulators ignore the delays of the ASAP7 cell models, and an X reported by `make xcheck` must be traced to its flop, because a gate passes an X that its other inputs would mask. |
+
+| Commit-boundary model shares the field copies | The formal model of the sequencer applies each group's settings with the same struct assignments as `lmb_cfg_seq`, because both copy the same fields. Its order, window, waits and answers are written from the commit rules. |
