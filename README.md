@@ -160,7 +160,7 @@ built or a weakness that was found, with its reason.
 | Timing closure not shown | The previous version, synthesized whole (`make synth`, hierarchy kept, area script, timed as mapped), missed the memory clock by 1,139.1 ps: the scheduler's pick stage from `use_write_q` into `cmd_o` (about 1.65 ns of logic and a 1.2 ns buffer chain), the fan-out of the `lmb_timing` limit registers to 64 bank trackers, and a rank's offer into `levels_q` in `lmb_refresh`. In this version the scheduler's pick is split into mode, candidate, pick and issue stages, the bank limits are copied per rank and bank group, and the refresh debt levels are formed ahead of the grant. Alone these units meet the memory clock (lmb_timing +95.7 ps, lmb_refresh +142.7 ps, lmb_sched +181.9 ps on its first pipelined commit). `make synth` now times the netlist after the flow's own electrical repair (doc/physical.rst, Timing before layout). A whole-design run of these sources was started and had not finished at landing, so closure of the whole design is not shown. The netlist was not sized for speed and hold before layout is negative only on ports that feed a register straight (about -14 ps), which the layout's hold repair fixes. |
 | Whole design maps only with the ABC area script | With the speed script and a flattened design the final mapping ran almost four hours without finishing, so `syn/config.mk` keeps the hierarchy and uses the area script. The slack figures are thus of a netlist not sized for speed. |
 | Area | The previous version was 1,339,694 cells in `make synth`. Alone, `lmb_sched` is now 240,503 cells (the two 64 x 64 outrank matrices of its candidate stage), `lmb_timing` 188,020 (5,760 kept copies of the bank limits) and `lmb_queues` about 440,000. Past 40,000 cells, layout runs at reduced sizes (doc/physical.rst, Layout). |
-| Maintenance commands wait for the yield | The offers of lmb_refresh are registered, and the scheduler grants an offer only once the yield it registered from the previous cycle's offer keeps requests off the rank. A refresh, precharge, mode write or ZQ command therefore issues two memory cycles after the timing allows, or three when its rank has a command on `cmd_o` then. Power-down and self-refresh exit are not delayed. |
+| Maintenance commands wait for the yield | The offers of lmb_refresh are registered, and the scheduler grants an offer only once the yield it registered from the previous cycle's offer keeps requests off the rank. A refresh, precharge, mode write or ZQ command therefore issues two memory cycles after the timing allows, or three when its rank has a command on `cmd_o` then. Power-down and self-refresh exit are not delayed. These delays were not measured again after the scheduler got its issue stage. |
 | Same-bank commands four cycles apart | Candidates of a bank that has a command in the issue stage or on `cmd_o` wait until the queue has counted it, so two commands to one bank are at least 4 memory cycles (16 tCK) apart, and separate row hits to one bank 20 tCK. The bursts of one 256-byte read are thus 16 tCK apart where T_CCD_L allows 12 at slot granularity. Worked through the RTL, not measured: a stream to a single bank fills about 47% of the data bus with 256-byte reads and 40% with 64-byte reads, against 67% that the DRAM allows. The default address map spreads consecutive blocks over sub-channels, ranks and banks, so the random and sequential figures are not affected. |
 | Latency target measured for 64-byte reads only | `test_perf` latency sends 64-byte reads. A 256-byte read is answered when its last burst is in, and the specification counts only T_RCD + CL + 8 as DRAM time, so the gaps between its bursts count against the 48 link cycles. Worked through the RTL, not measured: about 53.6 link cycles. |
 | Commands bound by a limit issue a cycle late | The scheduler's pick stage sees each timing permission a cycle before the issue stage that checks it, so every RD after its ACT, every turnaround and the first command after a wake-up or refresh issues one memory cycle after the limit allows (about T_XP plus five memory cycles for a read to a sleeping rank). The 2:1 mix figure moved from 77.9% to 77.8% with the change. |
