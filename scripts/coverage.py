@@ -60,8 +60,9 @@ def source_line(source, number, cache={}):
     return lines[number - 1].strip() if 0 < number <= len(lines) else None
 
 
-def read_exclusions(path):
-    """Rows of file, text of the line and reason, separated by |."""
+def read_rows(path, usage):
+    """Rows of a |-separated table file with three columns, each non-empty, skipping blank
+    lines and comments."""
     rows = []
     if not path.exists():
         return rows
@@ -71,25 +72,25 @@ def read_exclusions(path):
             continue
         parts = [part.strip() for part in text.split("|")]
         if len(parts) != 3 or not all(parts):
-            sys.exit(f"coverage: {path}:{number}: expected 'file | line text | reason'")
-        rows.append(parts)
+            sys.exit(f"coverage: {path}:{number}: expected '{usage}'")
+        rows.append((number, parts))
     return rows
+
+
+def read_exclusions(path):
+    """Rows of file, text of the line and reason, separated by |."""
+    return [parts for _, parts in read_rows(path, "file | line text | reason")]
 
 
 def read_shortfalls(path):
     """Rows of unit, kind and reason of a figure under the target that the known-issues list
     carries, separated by |."""
+    usage = f"unit | {' or '.join(KINDS)} | reason"
     rows = {}
-    if not path.exists():
-        return rows
-    for number, text in enumerate(path.read_text().splitlines(), start=1):
-        text = text.strip()
-        if not text or text.startswith("#"):
-            continue
-        parts = [part.strip() for part in text.split("|")]
-        if len(parts) != 3 or not all(parts) or parts[1] not in KINDS:
-            sys.exit(f"coverage: {path}:{number}: expected 'unit | {' or '.join(KINDS)} | reason'")
-        rows[(parts[0], parts[1])] = parts[2]
+    for number, (unit, kind, reason) in read_rows(path, usage):
+        if kind not in KINDS:
+            sys.exit(f"coverage: {path}:{number}: expected '{usage}'")
+        rows[(unit, kind)] = reason
     return rows
 
 
