@@ -898,11 +898,11 @@ It comes no earlier than ``CL`` + 9 tCK after the last RD to the rank and
 ``T_WR`` + 1 tCK after its last WR, so a short ``PD_IDLE`` cannot cut a burst
 short.
 
-Wake-up time is not part of the latency target, which is measured with the
-rank awake. A read to a rank in power-down is delayed by ``T_XP`` and about
-four memory cycles more, about 9 link cycles with the reset values. A read to
-a rank in self-refresh is delayed by ``T_XS``, ``T_RFC`` of the exit refresh
-and about four memory cycles more.
+A read to a rank in power-down is delayed by ``T_XP`` and about four memory
+cycles more, about 9 link cycles with the reset values. A read to a rank in
+self-refresh is delayed by ``T_XS``, ``T_RFC`` of the exit refresh and about
+four memory cycles more. The latency target excludes the time the rank was
+held (see `Latency`_).
 
 ZQ calibration
 ~~~~~~~~~~~~~~
@@ -1300,9 +1300,74 @@ Latency
 
 Unloaded read latency is counted in link cycles from the cycle the last flit
 of a read packet is taken on ``rx_flit_i`` to the cycle the first flit holding
-its response is taken on ``tx_flit_o``, less the DRAM time ``T_RCD + CL + 8``
-tCK converted to link cycles. The target is at most 48 link cycles for a read
-to a closed bank with the link and the DRAM idle.
+its response is taken on ``tx_flit_o``, less the DRAM time of the read. The
+target is at most 48 link cycles for a read of any size to a closed bank with
+the link and the DRAM idle.
+
+The DRAM time is the time that the read's own commands need at the DRAM. It
+runs from its ACT to the end of its last burst: ``T_RCD`` to the first RD,
+``T_CCD_L`` from each RD to the next, ``CL`` from the last RD to its data and
+the last burst itself (8 tCK for BL16, 4 tCK for BC8). The bursts of a request
+are in one bank, so ``T_CCD_L`` applies between them, and a value below 8
+counts as 8 (see `Timing constraints`_). Commands leave only in tCK phases 0
+and 2, so ``T_RCD`` and ``T_CCD_L`` are each rounded up to an even number of
+tCK. For a read of *n* bursts
+
+.. code-block:: text
+
+   DRAM time = ceil2(T_RCD) + (n - 1) * ceil2(max(T_CCD_L, 8)) + CL + burst  tCK
+
+where ``ceil2`` rounds up to an even number. The time is converted to link
+cycles by the ratio of the clocks, 575 / 2,200 (0.2614 link cycles per tCK).
+
+For example, a 256-byte read at the reset timing set is four BL16 bursts.
+Its DRAM time is 36 + 3 x 12 + 36 + 8 = 116 tCK, where the ``T_CCD_L`` of 11
+tCK is rounded up to 12. That is 52.7 ns or 30.3 link cycles, so the read
+meets the target when its first response flit is taken at most 78.3 link
+cycles after its request flit. A 32-byte read (one BC8) has 76 tCK of DRAM
+time, a 64-byte read 80 tCK and a 128-byte read 92 tCK.
+
+A read that meets a refresh or a wake-up of its rank is judged against the
+same target, with the time its rank was held excluded as well. The commands
+below hold the rank, as seen on the DRAM command pins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Command of the read's rank
+     - Held from
+     - Held until
+   * - REFab
+     - the REFab
+     - ``T_RFC`` after it (``T_RFC1`` in 1x mode, ``T_RFC2`` in 2x mode)
+   * - REFsb of the read's bank index
+     - the REFsb
+     - ``T_RFCSB`` after it
+   * - PREab that closes the rank for a refresh or a self-refresh entry
+     - the PREab
+     - ``T_RP`` after it
+   * - PDE
+     - the PDE
+     - ``T_XP`` after the PDX that ends the power-down
+   * - SRE
+     - the SRE
+     - ``T_XS`` after the SRX that ends the self-refresh
+   * - MRW of the refresh mode after an SRX
+     - the MRW
+     - ``T_MRD`` after it
+
+The held time is the length of the union of these spans that lies after the
+read's arrival and before its ACT. The arrival is the rising edge of
+``clk_link_i`` at which the last flit of the read's packet is taken on
+``rx_flit_i``, compared with the command pins in absolute time. Where a span
+began before the arrival only the part after it counts, and where it began
+later all of it counts. For example, a read taken 100 tCK after a REFab in 1x
+mode is held for ``T_RFC1`` - 100 tCK. The held time is converted to link
+cycles like the DRAM time. Note that the part of the read's own path through
+the block that overlaps a span is excluded with it. A read that waits for any
+other command, such as a ZQ calibration, a mode change of an awake rank or
+another request, is not an unloaded read.
 
 Registers
 ---------
