@@ -46,6 +46,7 @@ SECONDS = [
     ("dv/top/test_ecc_random.py::test_ecc_random[ecc_random_scrub", 120),
     ("dv/top/test_reconfig.py::test_reconfig[4-swap_read_load]", 95),
     ("dv/top/test_reconfig.py::test_reconfig[4-swap_mix_load]", 94),
+    ("dv/top/test_perf.py::test_perf[1-latency]", 105),
     ("dv/unit/queues/test_queues.py::test_queues", 95),
     ("dv/top/test_review.py::test_review[3-review_commit_register_reset]", 78),
     ("dv/top/test_apb.py", 75),

@@ -10,7 +10,11 @@ ROOT = Path(__file__).resolve().parents[1]
 
 # Figures a full make test must leave, with the test that prints each
 EXPECTED = {
-    "latency": "dv/top/test_perf.py latency",
+    "latency_32": "dv/top/test_perf.py latency",
+    "latency_64": "dv/top/test_perf.py latency",
+    "latency_128": "dv/top/test_perf.py latency",
+    "latency_256": "dv/top/test_perf.py latency",
+    "single_bank_read_stream": "dv/top/test_perf.py single_bank_stream",
     "read_bandwidth": "dv/top/test_perf.py bandwidth_read",
     "read_upstream_link": "dv/top/test_perf.py bandwidth_read",
     "mix_bandwidth": "dv/top/test_perf.py bandwidth_mix",
