@@ -96,15 +96,13 @@ the tests depend on these choices.
      - Nothing. The random generators never send a read-class request to a
        block with an unfinished write-class write, or the other way round, as
        the ordering table asks of the host.
-   * - When did a latency trial meet maintenance?
-     - When a REFab, REFsb, PREab, PREsb, MRW, MPC, SRE, PDE or exit of its
-       rank still held the rank at the tCK its read was taken from the link
-       (for ``T_RFC``, ``T_RFCSB``, ``T_RP``, ``T_MRD``, ``T_XS`` or ``T_XP``
-       after it), or when another request's ACT or RD (a scrub read) was on
-       its sub-channel within ``T_RC`` before its own RD. The specification
-       bounds only the wake-up from power-down, which the test does not
-       enable, and gives no bound for a read behind a refresh, so such trials
-       are reported and not judged.
+   * - Where on the command pins does a latency trial's read arrive?
+     - Both clocks rise at time 0 and the testbench counts falling edges, so
+       the flit taken in link cycle *k* is taken at *k* link periods, and tCK
+       *T* of the device model begins at (*T* - 4) tCK periods. The test
+       checks this time base before its trials. The held time of the
+       specification (Latency) is then counted from that instant, over the
+       spans that the device model's record of the rank's commands gives.
    * - Do the error counters survive a datapath reset?
      - Yes. They, the logs and ``INT_STATUS`` are register state, and only a
        register reset clears them.
@@ -202,13 +200,18 @@ or its watchdog. Seeds are fixed in ``dv/tests/cases/seeds.txt``.
        traffic runs on with the old one. The link stays up.
      -
    * - ``test_perf::latency``
-     - 24 unloaded 64-byte reads to closed banks, 400 link cycles apart. The
-       device model's command log tells which reads met a maintenance
-       command (see the decisions below). Every read that met none must take
-       at most 48 link cycles, and at least half of the trials must be such
-       reads. Prints the worst of them as ``latency`` and the worst of the
-       others as ``latency_maintenance``.
-     -
+     - Twelve unloaded reads of each of 32, 64, 128 and 256 bytes to closed
+       banks, in random order, 300 link cycles apart, with patrol scrub
+       stopped. Every trial must take at most 48 link cycles less its DRAM
+       time and the time its rank was held for a refresh or a wake-up, both
+       as the specification (Latency) defines them. The test computes them
+       from the programmed timing set and the device model's record of the
+       rank's commands. Any other command on the read's sub-channel between
+       its arrival and its last RD fails the test, since the read was then
+       not unloaded. The worst trial of each size is printed as
+       ``latency_32``, ``latency_64``, ``latency_128`` and ``latency_256``
+       before any check fails.
+     - P3
    * - ``test_perf::bandwidth_read``, ``bandwidth_mix``
      - Random 64-byte reads over every bank of both ranks, and a random 2:1
        read and write mix, over 3,000 memory cycles. Prints the data-bus
@@ -218,6 +221,20 @@ or its watchdog. Seeds are fixed in ``dv/tests/cases/seeds.txt``.
      - Packets of eight reads in a 64 KB window. Prints downstream link bytes
        per read.
      -
+   * - ``test_perf::single_bank_stream``
+     - 256-byte reads over the 16 blocks of one row of one bank (only the
+       column selects of the address map differ), 32 outstanding, with
+       patrol scrub stopped. Over 2,000 memory cycles after a warm-up of 300,
+       prints the data-bus occupancy of the sub-channel as
+       ``single_bank_read_stream`` beside the DRAM limit of 8 tCK of data
+       every ``T_CCD_L`` rounded up to an even number (2/3 at the reset
+       timing), and the median RD spacing inside a request and between
+       requests. The statement of work sets no target for this stream. Every
+       ACT, RD and PRE of the window must go to the stream's bank, and the
+       occupancy must reach 95% of the limit, scaled down by the share of the
+       window in which a refresh held the rank. A design that issues every
+       burst at that spacing fills the bus to the limit.
+     - P2
    * - ``test_apb::registers``
      - Reset value, writable bits and access type of every register, and
        ``pslverr_o`` on unlisted offsets and on writes to read-only registers.
