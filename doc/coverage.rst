@@ -44,14 +44,52 @@ the reason. A row without all three fails the report, every exclusion is
 counted in the report, and an exclusion that no longer matches a point fails
 the report too, so that a stale row is noticed.
 
-The only exclusions are the seven lines of the constant functions in
+There are eight exclusions. Seven are the lines of the constant functions in
 ``lmb_link_crc``, which compute the localparams ``ROWS`` and ``OFFSET``.
 Verilator evaluates them at elaboration, so their points can never count.
 We ran the link's unit test, ``test_top_link`` and
 ``random_data_backpressure`` on the coverage models, outside ``make
 coverage``, and reported them with ``scripts/coverage.py``. The link then
 reaches 100% of its 52 line and 92 branch points, against 89.7% of 58 lines
-and 97.9% of 94 branches without the exclusions.
+and 97.9% of 94 branches without the exclusions. The eighth is the NOP item of
+``cmd_allowed`` in the scheduler's command checker, because the checker calls
+that function only for commands other than NOP.
+
+Note that Verilator counts no branch or case item whose only statement is
+``return``. Such a point stays at zero however often a test reaches it, so a
+function is written to return once, at the end. The scheduler's command
+checker still has two functions of the other kind, ``cmd_allowed`` and
+``bank_state_allows``, whose 21 case items (the NOP item aside) are the whole
+of lmb_sched's line shortfall. The checker's own unit test
+(``dv/unit/sched/test_sched_check.py``, described in the scheduler document
+under Verification) reaches all 21 of them and every violation branch of the
+checker. The table gives lmb_sched's figures. The first row is the last
+``make ci``. The second comes from the ``dv/unit/sched`` tests alone, run on the
+coverage models outside ``make test`` and reported with
+``scripts/coverage.py``, with the checker's test and the NOP exclusion added.
+A top-level run adds no line of lmb_sched to that set, because the first row
+already misses only the 22 case items.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Run
+     - Lines
+     - Branches
+   * - ``make ci``, before the checker's test
+     - 102 of 124, 82.3%
+     - 92.5%
+   * - ``dv/unit/sched``, with the checker's test
+     - 102 of 123, 82.9%
+     - 145 of 146, 99.3%
+
+The missed branch is the ``return`` of ``rank_level`` for a scrub read in the
+scheduler's package, which the scrub tests reach. We also rewrote the two
+checker functions to return once, on a copy of the tree that was not kept,
+and the checker's test then reached 35 of the checker's 36 line points, the
+NOP item being the one left. That rewrite belongs in the scheduler's RTL and
+has not been made, so the line figure stays a listed shortfall.
 
 A figure under the target that the README's known-issues list carries has a
 row in ``dv/coverage/shortfalls.txt`` (unit, line or branch, and the reason).

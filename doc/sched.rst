@@ -443,6 +443,23 @@ nodes can run on different workers.
        under the closed, open and idle-timeout policies, and once with every
        limit of the timing set moved by up to 40%
 
+``test_sched_check.py`` drives ``lmb_sched_check`` alone at its ports, as the
+scheduler does: ``cmd_q_i`` is the ``cmd_d_i`` of the cycle before, the bank
+table counts every earlier command, and ``timing_ok_i`` comes from the Python
+timing model for each slot's own tCK. For power-down the test extends the model
+with PDE, PDX after T_CPDED and T_XP after the PDX. The legal stream
+(``test_sched_check_legal``) issues every command kind, some of them in slot 1,
+each as soon as the model permits it and the rank commands as granted offers.
+The DDR5 checker of the bench passes every command, and no assertion may fire.
+Each ``test_sched_check_violation`` case breaks one rule, after legal commands
+where it needs them. Every permission is set in the breaking cycle unless the
+rule under test is the timing permission, and the case passes only when the
+simulation stops on that one assertion. The cases trip every assertion of the
+checker and take every statement that marks a violation, for example each of
+the five bypass rules, an ungranted rank command, a granted command that
+differs from the offer and a command code outside ``cmd_e``. Of the bank-state
+rules only a RD to a closed bank is tried.
+
 Results
 -------
 

@@ -181,7 +181,7 @@ built or a weakness that was found, with its reason.
 | CI takes longer than 30 minutes | The `.ci/run` of this version (clean clone, empty HOME, eight cores shared with a whole-design synthesis) took 2,796 s: model builds 1,000 s with a cold compiler cache, 290 tests in 1,785 s (all passed), `make mutants-ci` 2,730 s beside them (24 killed, 5 equivalent, M009 waived), `make elab` 755 s, `make formal` 545 s, `make lint` 392 s. Its coverage step failed on a cover point without evidence and its formal step on a status database that two sby tasks of one file shared; both are fixed after the run (`make formal` passes alone, the coverage report passes on the run's data), and the run was not repeated. CI on two cores was not run; from CPU seconds it is estimated at 8,000 to 9,100 s without the planted faults, over the 7,000 s it must fit in. |
 | Simulation slower than before | The slowdown was all in the lmb_top model, which cocotb built with every signal public. It is now built with only its own ports public: `test_reconfig` swap_read_load fell from 139.5 to 88.7 CPU s and `test_scrub` scrub_walk from 431.9 to 179.9. The unit testbenches are still built with every signal public, because some read internal signals, and that cost was not measured. |
 | Stress seeds are long | Each seed of `test_stress` ran 179 to 288 CPU s on a loaded machine, longer than the 3 minutes aimed at, so CI runs seeds 201 and 202 and `make regress` the rest. Traffic now reaches a rank while it is retired or returned to service. |
-| Coverage of lmb_sched lines | `make ci` measures 96.8% of lines and 97.8% of branches over the whole RTL, and every unit reaches 90% except the lines of lmb_sched (82.3%, a listed shortfall in `dv/coverage/shortfalls.txt`): its unit tests do not reach the power-down, ZQ and NOP items of the command checker, and its violation branches are never taken by a correct design. |
+| Coverage of lmb_sched lines | The lines of lmb_sched reach 82.9% (a listed shortfall in `dv/coverage/shortfalls.txt`), measured from the `dv/unit/sched` tests on the coverage models with `scripts/coverage.py`, against 82.3% in `make ci` before the command checker had its own unit test. The 21 points left are case items of `cmd_allowed` and `bank_state_allows` in `lmb_sched_check` whose only statement is `return`, which Verilator never counts, although that test reaches each of them. The two functions need the single return of the timing and refresh functions. The branches of lmb_sched reach 99.3% in the same run. `make ci` was not run after the change. |
 | ECC event counts are exact only up to 4,095 pending events | The memory side keeps two 12-bit pending counters; the logged address is that of the latest event of each kind. |
 | Link proofs are bounded | The replay-buffer properties hold to depths 16 to 30 (`make formal`); a full buffer and sequence wrap are reached only in simulation. |
 | Murphi models are cut down | The link model's default run has one flit in flight, and a run with two did not finish in ten minutes. The hazard model leaves out IDs, errors, several blocks and the second sub-channel (doc/link_model.rst, doc/hazard_model.rst). |
