@@ -61,14 +61,14 @@ function is written to return once, at the end. The scheduler's command
 checker still has two functions of the other kind, ``cmd_allowed`` and
 ``bank_state_allows``, whose 21 case items (the NOP item aside) are the whole
 of lmb_sched's line shortfall. The checker's own unit test
-(``dv/unit/sched/test_sched_check.py``, described in the scheduler document
-under Verification) reaches all 21 of them and every violation branch of the
-checker. The table gives lmb_sched's figures. The first row is the last
-``make ci``. The second comes from the ``dv/unit/sched`` tests alone, run on the
-coverage models outside ``make test`` and reported with
-``scripts/coverage.py``, with the checker's test and the NOP exclusion added.
-A top-level run adds no line of lmb_sched to that set, because the first row
-already misses only the 22 case items.
+(``dv/unit/sched/test_sched_check.py``, described in Command scheduler
+(lmb_sched), Verification) reaches all 21 of them and every violation branch
+of the checker. The table gives lmb_sched's figures. The last two rows come
+from the ``dv/unit/sched`` tests alone, run on the coverage models outside
+``make test`` and reported with ``scripts/coverage.py``, first without and
+then with the checker's test and the NOP exclusion. Without them the unit
+tests already reach every line point of lmb_sched but the 22 case items, and
+``make ci`` reaches the same 82.3%, so its top-level runs add no line.
 
 .. list-table::
    :header-rows: 1
@@ -78,18 +78,21 @@ already misses only the 22 case items.
      - Lines
      - Branches
    * - ``make ci``, before the checker's test
-     - 102 of 124, 82.3%
+     - 82.3%
      - 92.5%
-   * - ``dv/unit/sched``, with the checker's test
+   * - ``dv/unit/sched``, ``test_sched.py`` alone
+     - 102 of 124, 82.3%
+     - 133 of 146, 91.1%
+   * - ``dv/unit/sched``, with ``test_sched_check.py``
      - 102 of 123, 82.9%
      - 145 of 146, 99.3%
 
 The missed branch is the ``return`` of ``rank_level`` for a scrub read in the
-scheduler's package, which the scrub tests reach. We also rewrote the two
-checker functions to return once, on a copy of the tree that was not kept,
-and the checker's test then reached 35 of the checker's 36 line points, the
-NOP item being the one left. That rewrite belongs in the scheduler's RTL and
-has not been made, so the line figure stays a listed shortfall.
+scheduler's package, which ``test_scrub_read_last`` reaches. We also rewrote
+the two checker functions to return once, on a copy of the tree that was not
+kept, and the checker's test then reached 35 of the checker's 36 line points,
+the NOP item being the one left. That rewrite belongs in the scheduler's RTL
+and has not been made, so the line figure stays a listed shortfall.
 
 A figure under the target that the README's known-issues list carries has a
 row in ``dv/coverage/shortfalls.txt`` (unit, line or branch, and the reason).
