@@ -35,39 +35,43 @@ module lmb_sched_check
   endfunction
 
   function automatic logic cmd_allowed(dram_cmd_t c, timing_ok_t ok);
+    logic allowed;
     unique case (c.cmd)
-      CMD_NOP:   return 1'b1;
-      CMD_ACT:   return ok.act[cmd_bank(c)];
-      CMD_RD:    return ok.rd[cmd_bank(c)];
-      CMD_WR:    return ok.wr[cmd_bank(c)];
-      CMD_PRE:   return ok.pre[cmd_bank(c)];
-      CMD_PREAB: return ok.pre_ab[c.rank];
-      CMD_PRESB: return ok.pre_sb[{c.rank, c.ba}];
-      CMD_REFAB: return ok.ref_ab[c.rank];
-      CMD_REFSB: return ok.ref_sb[{c.rank, c.ba}];
-      CMD_SRE:   return ok.sre[c.rank];
-      CMD_SRX:   return ok.srx[c.rank];
-      CMD_PDE:   return ok.pde[c.rank];
-      CMD_PDX:   return ok.pdx[c.rank];
-      CMD_MRW:   return ok.mrw[c.rank];
-      CMD_MPC:   return ok.mpc[c.rank];
-      default:   return 1'b0;
+      CMD_NOP:   allowed = 1'b1;
+      CMD_ACT:   allowed = ok.act[cmd_bank(c)];
+      CMD_RD:    allowed = ok.rd[cmd_bank(c)];
+      CMD_WR:    allowed = ok.wr[cmd_bank(c)];
+      CMD_PRE:   allowed = ok.pre[cmd_bank(c)];
+      CMD_PREAB: allowed = ok.pre_ab[c.rank];
+      CMD_PRESB: allowed = ok.pre_sb[{c.rank, c.ba}];
+      CMD_REFAB: allowed = ok.ref_ab[c.rank];
+      CMD_REFSB: allowed = ok.ref_sb[{c.rank, c.ba}];
+      CMD_SRE:   allowed = ok.sre[c.rank];
+      CMD_SRX:   allowed = ok.srx[c.rank];
+      CMD_PDE:   allowed = ok.pde[c.rank];
+      CMD_PDX:   allowed = ok.pdx[c.rank];
+      CMD_MRW:   allowed = ok.mrw[c.rank];
+      CMD_MPC:   allowed = ok.mpc[c.rank];
+      default:   allowed = 1'b0;
     endcase
+    return allowed;
   endfunction
 
   function automatic logic bank_state_allows(dram_cmd_t c, logic [BANKS_PER_SC-1:0] open,
                                              logic [BANKS_PER_SC-1:0][ROW_W-1:0] rows);
     logic [BANKS_PER_SC-1:0] index_banks;
+    logic allowed;
     index_banks = '0;
     for (int bg = 0; bg < NUM_BG; bg++) index_banks[{c.rank, BG_W'(bg), c.ba}] = 1'b1;
     unique case (c.cmd)
-      CMD_ACT: return !open[cmd_bank(c)];
-      CMD_RD, CMD_WR: return open[cmd_bank(c)] && rows[cmd_bank(c)] == c.row;
-      CMD_PRE: return open[cmd_bank(c)];
-      CMD_REFAB, CMD_SRE, CMD_MRW, CMD_MPC: return open[c.rank*RANK_BANKS+:RANK_BANKS] == '0;
-      CMD_REFSB: return (open & index_banks) == '0;
-      default: return 1'b1;
+      CMD_ACT: allowed = !open[cmd_bank(c)];
+      CMD_RD, CMD_WR: allowed = open[cmd_bank(c)] && rows[cmd_bank(c)] == c.row;
+      CMD_PRE: allowed = open[cmd_bank(c)];
+      CMD_REFAB, CMD_SRE, CMD_MRW, CMD_MPC: allowed = open[c.rank*RANK_BANKS+:RANK_BANKS] == '0;
+      CMD_REFSB: allowed = (open & index_banks) == '0;
+      default: allowed = 1'b1;
     endcase
+    return allowed;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

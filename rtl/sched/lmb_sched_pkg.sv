@@ -122,8 +122,10 @@ package lmb_sched_pkg;
 
   function automatic logic [LEVEL_W-1:0] rank_level(logic scrub, logic overdue,
                                                     logic [1:0] class_index);
-    if (scrub) return '0;
-    return LEVEL_W'(1) + LEVEL_W'(class_index) + (overdue ? LEVEL_W'(CLASSES) : '0);
+    logic [LEVEL_W-1:0] level;
+    level = LEVEL_W'(1) + LEVEL_W'(class_index) + (overdue ? LEVEL_W'(CLASSES) : '0);
+    if (scrub) level = '0;
+    return level;
   endfunction
 
 endpackage
