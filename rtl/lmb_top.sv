@@ -294,6 +294,7 @@ module lmb_top
       .slot_starved_i(slot_starved),
       .scrub_hold_i  (scrub_hold),
       .timing_ok_i   (timing_ok),
+      .timing_ahead_i(timing_ok),
       .maint_i       (maint),
       .stat_o        (sched_stat),
       .cmd_o         (cmd),

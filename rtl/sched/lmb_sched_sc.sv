@@ -28,6 +28,7 @@ module lmb_sched_sc
     input  logic                                         slot_starved_i,
     input  logic                                         scrub_hold_i,
     input  timing_ok_pair_t                              timing_ok_i,
+    input  timing_ok_pair_t                              timing_ahead_i,
     input  maint_req_t                                   maint_i,
     output sched_stat_t                                  stat_o,
     output cmd_pair_t                                    cmd_o,
@@ -153,6 +154,11 @@ module lmb_sched_sc
     yield_d[maint_i.cmd.rank] = maint_active && (maint_i.ok != '0) && !grant;
   end
 
+  // Write slot i is entry i of the write queue, so the slot vectors are indexed by entry
+  if (QDEPTH != NUM_SLOTS) begin : g_bad_depth
+    $error("lmb_sched_sc needs one write queue entry per write slot");
+  end
+
   // Write slots with their admission levels. The count is taken from q2s_i.
   /* verilator lint_off UNUSEDSIGNAL */
   q_side_t writes;
@@ -193,8 +199,10 @@ module lmb_sched_sc
   assign use_write  = write_mode && write_ready_any;
 
   // The mode is held once per entry in each stage, so that no single register drives every
-  // candidate. The keep attribute stops synthesis from merging the copies again.
+  // candidate, and once per bank for the permission lookups of the pick stage. The keep
+  // attribute stops synthesis from merging the copies again.
   logic [QDEPTH-1:0] mode_q, cand_write_q;
+  logic [BANKS_PER_SC-1:0] bank_mode_q, bank_write_q;
 
   for (genvar i = 0; i < QDEPTH; i++) begin : g_mode
     (* keep *)
@@ -209,12 +217,38 @@ module lmb_sched_sc
     end
   end
 
+  for (genvar b = 0; b < BANKS_PER_SC; b++) begin : g_bank_mode
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bank_mode_q[b]  <= 1'b0;
+        bank_write_q[b] <= 1'b0;
+      end else begin
+        bank_mode_q[b]  <= use_write;
+        bank_write_q[b] <= bank_mode_q[b];
+      end
+    end
+  end
+
   // Picks waiting in the issue stage, one-hot per class
   logic [QDEPTH-1:0] pend_col_rd_q, pend_col_wr_q, pend_row_rd_q, pend_row_wr_q;
   logic pend_col_any, pend_row_any;
-  q_entry_t col_entry, row_entry;
-  logic [BANK_IDX_W-1:0] col_bank, row_bank;
+  q_entry_t pick_entry, row_entry;
+  // The priority is not used past the pick
+  /* verilator lint_off UNUSEDSIGNAL */
+  q_entry_t col_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [BANK_IDX_W-1:0] col_bank, pick_bank, row_bank;
   logic row_open;
+
+  // Burst chain of the issue stage: an entry whose first burst has issued and whose next one
+  // waits for its spacing limit, with the halves issued so far
+  logic chain_q, chain_write_q;
+  logic [QIDX_W-1:0] chain_index_q;
+  q_entry_t chain_entry_q;
+  logic [BANK_IDX_W-1:0] chain_bank;
+
+  assign chain_bank   = bank_index(chain_entry_q);
 
   assign pend_col_any = (pend_col_rd_q != '0) || (pend_col_wr_q != '0);
   assign pend_row_any = (pend_row_rd_q != '0) || (pend_row_wr_q != '0);
@@ -239,8 +273,8 @@ module lmb_sched_sc
       cand_open[i] = mode_q[i] ? writes.open[i] : q2s_i.rd.open[i];
       cand_bank[i] = bank_index(entry);
       scrub = !mode_q[i] && entry.scrub;
-      busy = bank_now[cand_bank[i]] || (pend_col_any && cand_bank[i] == col_bank) ||
-          (pend_row_any && cand_bank[i] == row_bank);
+      busy = bank_now[cand_bank[i]] || (pend_col_any && cand_bank[i] == pick_bank) ||
+          (chain_q && cand_bank[i] == chain_bank) || (pend_row_any && cand_bank[i] == row_bank);
       base = traffic_en_i && valid && win && !bank_held[cand_bank[i]] && !busy;
       col_cand[i] = base && hit;
       row_cand[i] = base && !hit;
@@ -323,6 +357,7 @@ module lmb_sched_sc
   // after next, 10 - 2e tCK on. The set before a swap is left out, because these only keep
   // the pick stage from picks that the issue stage would refuse.
   logic [CMD_SLOTS-1:0] ccd_s_met, rrd_s_met, rrd_l_met;
+  logic [CMD_SLOTS-1:0] wtr_rank_met, wtr_s_met, wtr_l_met, rtw_met;
   logic [CMD_SLOTS-1:0][1:0] ccd_l_met, rank_turn_met;  // by direction, 1 for writes
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -330,6 +365,10 @@ module lmb_sched_sc
       ccd_s_met     <= '0;
       rrd_s_met     <= '0;
       rrd_l_met     <= '0;
+      wtr_rank_met  <= '0;
+      wtr_s_met     <= '0;
+      wtr_l_met     <= '0;
+      rtw_met       <= '0;
       ccd_l_met     <= '0;
       rank_turn_met <= '0;
     end else begin
@@ -339,14 +378,29 @@ module lmb_sched_sc
         ccd_s_met[e]     <= cfg_i.timing.t_ccd_s <= gap;
         rrd_s_met[e]     <= cfg_i.timing.t_rrd_s <= gap;
         rrd_l_met[e]     <= cfg_i.timing.t_rrd_l <= gap;
+        wtr_rank_met[e]  <= cfg_i.timing.t_wtr_rank <= gap;
+        wtr_s_met[e]     <= cfg_i.timing.t_wtr_s <= gap;
+        wtr_l_met[e]     <= cfg_i.timing.t_wtr_l <= gap;
+        rtw_met[e]       <= cfg_i.timing.t_rtw <= gap;
         ccd_l_met[e]     <= {cfg_i.timing.t_ccd_l_wr <= gap, cfg_i.timing.t_ccd_l <= gap};
         rank_turn_met[e] <= {cfg_i.timing.t_wtw_rank <= gap, cfg_i.timing.t_rtr_rank <= gap};
       end
     end
   end
 
-  // Pick stage. The permissions of this cycle are for the cycle before the pick issues, so
-  // they count neither the commands on cmd_o now nor those of the issue stage. The issue
+  // Turnaround limits met behind the column on cmd_o, for a candidate of the other direction
+  logic [CMD_SLOTS-1:0] turn_met_rank, turn_met_group, turn_met_bank_group;
+
+  always_comb begin
+    for (int e = 0; e < CMD_SLOTS; e++) begin
+      turn_met_rank[e]       = col_write_now ? wtr_rank_met[e] : rtw_met[e];
+      turn_met_group[e]      = col_write_now ? wtr_s_met[e] : rtw_met[e];
+      turn_met_bank_group[e] = col_write_now ? wtr_l_met[e] : rtw_met[e];
+    end
+  end
+
+  // Pick stage. The permissions of timing_ahead_i are for the cycle in which the pick issues,
+  // but they count neither the commands on cmd_o now nor those of the issue stage. The issue
   // stage rules on the picks exactly. Here we only keep out the picks that it would
   // certainly refuse: the bypass rules against the issue stage, and a column or ACT that a
   // column or ACT on cmd_o now holds off for both slots of the cycle after next.
@@ -359,10 +413,13 @@ module lmb_sched_sc
       logic free, write, col_clear, act_clear;
       rank = RANK_W'(b / RANK_BANKS);
       bg = BG_W'((b / NUM_BA) % NUM_BG);
-      write = cand_write_q[b];
+      write = bank_write_q[b];
       if (!col_now) col_clear = 1'b1;
-      else if (col_write_now != write) col_clear = 1'b0;
-      else if (col_rank_now != rank) col_clear = rank_turn_met[col_slot_now][write];
+      else if (col_write_now != write) begin
+        if (col_rank_now != rank) col_clear = turn_met_rank[col_slot_now];
+        else if (col_bg_now != bg) col_clear = turn_met_group[col_slot_now];
+        else col_clear = turn_met_bank_group[col_slot_now];
+      end else if (col_rank_now != rank) col_clear = rank_turn_met[col_slot_now][write];
       else if (col_bg_now != bg) col_clear = ccd_s_met[col_slot_now];
       else col_clear = ccd_l_met[col_slot_now][write];
       if (!act_any_now || act_rank_now != rank) act_clear = 1'b1;
@@ -370,10 +427,10 @@ module lmb_sched_sc
       else act_clear = rrd_l_met[act_slot_now];
       free = traffic_en_i && !bank_now[b] && !bank_held[b] && !yield_q[rank] && !rank_cmd_now[rank];
       col_early[b] = free && col_clear &&
-          (write ? (timing_ok_i[0].wr[b] || timing_ok_i[1].wr[b]) :
-                   (timing_ok_i[0].rd[b] || timing_ok_i[1].rd[b]));
-      row_early[b] = free && (bank_open[b] ? (timing_ok_i[0].pre[b] || timing_ok_i[1].pre[b]) :
-          ((timing_ok_i[0].act[b] || timing_ok_i[1].act[b]) &&
+          (write ? (timing_ahead_i[0].wr[b] || timing_ahead_i[1].wr[b]) :
+                   (timing_ahead_i[0].rd[b] || timing_ahead_i[1].rd[b]));
+      row_early[b] = free && (bank_open[b] ? (timing_ahead_i[0].pre[b] || timing_ahead_i[1].pre[b]) :
+          ((timing_ahead_i[0].act[b] || timing_ahead_i[1].act[b]) &&
            act_clear));
     end
   end
@@ -386,7 +443,8 @@ module lmb_sched_sc
       logic ready, clash, rank_clash;
       bank = cand_write_q[i] ? write_bank_q[i] : read_bank_q[i];
       ready = !cand_write_q[i] || slot_ready_i[i];
-      clash = (pend_col_any && bank == col_bank) || (pend_row_any && bank == row_bank);
+      clash = (pend_col_any && bank == pick_bank) || (chain_q && bank == chain_bank) ||
+          (pend_row_any && bank == row_bank);
       rank_clash = pend_row_any && bank[BANK_IDX_W-1-:RANK_W] == row_bank[BANK_IDX_W-1-:RANK_W] &&
           row_open == cand_open_q[i];
       col_go[i] = col_cand_q[i] && ready && col_early[bank] && !clash && !pend_col_any &&
@@ -430,32 +488,32 @@ module lmb_sched_sc
   // Issue stage. Picked entries, read from the queues as they are now. Their banks come
   // from the registers of the candidate stage, which hold the same requests, so that the
   // permission lookups do not wait for the queue outputs.
-  logic [QIDX_W-1:0] col_index;
-  logic col_write, col_more, col_ready;
+  logic [QIDX_W-1:0] pick_index, col_index;
+  logic pick_write, pick_more, pick_ready, col_write, col_more;
 
   always_comb begin
-    col_entry = '0;
-    col_index = '0;
-    col_more  = 1'b0;
-    col_ready = 1'b0;
-    col_bank  = '0;
-    row_entry = '0;
-    row_open  = 1'b0;
-    row_bank  = '0;
+    pick_entry = '0;
+    pick_index = '0;
+    pick_more  = 1'b0;
+    pick_ready = 1'b0;
+    pick_bank  = '0;
+    row_entry  = '0;
+    row_open   = 1'b0;
+    row_bank   = '0;
     for (int i = 0; i < QDEPTH; i++) begin
       if (pend_col_rd_q[i]) begin
-        col_entry = col_entry | q2s_i.rd.entry[i];
-        col_bank  = col_bank | read_bank_q[i];
-        col_more  = col_more | q2s_i.rd.more_hits[i];
-        col_ready = 1'b1;
+        pick_entry = pick_entry | q2s_i.rd.entry[i];
+        pick_bank  = pick_bank | read_bank_q[i];
+        pick_more  = pick_more | q2s_i.rd.more_hits[i];
+        pick_ready = 1'b1;
       end
       if (pend_col_wr_q[i]) begin
-        col_entry = col_entry | writes.entry[i];
-        col_bank  = col_bank | write_bank_q[i];
-        col_more  = col_more | writes.more_hits[i];
-        col_ready = col_ready | slot_ready_i[i];
+        pick_entry = pick_entry | writes.entry[i];
+        pick_bank  = pick_bank | write_bank_q[i];
+        pick_more  = pick_more | writes.more_hits[i];
+        pick_ready = pick_ready | slot_ready_i[i];
       end
-      if (pend_col_rd_q[i] || pend_col_wr_q[i]) col_index = col_index | QIDX_W'(i);
+      if (pend_col_rd_q[i] || pend_col_wr_q[i]) pick_index = pick_index | QIDX_W'(i);
       if (pend_row_rd_q[i]) begin
         row_entry = row_entry | q2s_i.rd.entry[i];
         row_bank  = row_bank | read_bank_q[i];
@@ -469,11 +527,11 @@ module lmb_sched_sc
     end
   end
 
-  assign col_write = (pend_col_wr_q != '0);
+  assign pick_write = (pend_col_wr_q != '0);
 
   // Permissions per bank for the slots of the next cycle, with the commands on cmd_o now
   // and the holds and yield of maintenance folded in
-  logic [CMD_SLOTS-1:0][BANKS_PER_SC-1:0] col_perm, row_perm, idle_perm;
+  logic [CMD_SLOTS-1:0][BANKS_PER_SC-1:0] rd_perm, wr_perm, row_perm, idle_perm;
 
   always_comb begin
     for (int s = 0; s < CMD_SLOTS; s++) begin
@@ -482,7 +540,8 @@ module lmb_sched_sc
         logic free;
         rank = RANK_W'(b / RANK_BANKS);
         free = traffic_en_i && !bank_now[b] && !bank_held[b] && !yield_q[rank];
-        col_perm[s][b] = free && !col_now && (col_write ? timing_ok_i[s].wr[b] : timing_ok_i[s].rd[b]);
+        rd_perm[s][b] = free && !col_now && timing_ok_i[s].rd[b];
+        wr_perm[s][b] = free && !col_now && timing_ok_i[s].wr[b];
         row_perm[s][b] = free && (bank_open[b] ? (timing_ok_i[s].pre[b] && !pre_now[rank]) :
                                                  (timing_ok_i[s].act[b] && !act_now[rank]));
         idle_perm[s][b] = traffic_en_i && !bank_now[b] && !maint_i.rank_hold[rank] &&
@@ -491,13 +550,13 @@ module lmb_sched_sc
     end
   end
 
-  logic [CMD_SLOTS-1:0] col_ok, row_ok;
-  logic col_valid, row_valid;
+  logic [CMD_SLOTS-1:0] pick_ok, chain_ok, col_ok, row_ok;
 
   always_comb begin
     for (int s = 0; s < CMD_SLOTS; s++) begin
-      col_ok[s] = col_perm[s][col_bank];
-      row_ok[s] = row_perm[s][row_bank];
+      pick_ok[s]  = pick_write ? wr_perm[s][pick_bank] : rd_perm[s][pick_bank];
+      chain_ok[s] = chain_write_q ? wr_perm[s][chain_bank] : rd_perm[s][chain_bank];
+      row_ok[s]   = row_perm[s][row_bank];
     end
   end
 
@@ -509,8 +568,39 @@ module lmb_sched_sc
     else scrub_hold_q <= scrub_hold_i;
   end
 
-  assign col_valid = pend_col_any && col_ready && (col_ok != '0) &&
-                     !(scrub_hold_q && !col_write && col_entry.scrub);
+  // A chain stops when a hold, the yield or the scrub hold reaches its bank, or its slot
+  // loses the ready level. The entry is then served through the pick again.
+  logic chain_ready, chain_more, chain_stop, chain_go, pick_valid, col_valid, row_valid;
+
+  assign chain_ready = chain_write_q ? slot_ready_i[chain_index_q] : 1'b1;
+  assign chain_more  = chain_write_q ? writes.more_hits[chain_index_q] :
+                                       q2s_i.rd.more_hits[chain_index_q];
+  assign chain_stop  = !traffic_en_i || !chain_ready || bank_held[chain_bank] ||
+      yield_q[chain_entry_q.rank] || (scrub_hold_q && !chain_write_q && chain_entry_q.scrub);
+  assign chain_go = chain_q && !chain_stop && (chain_ok != '0);
+  assign pick_valid  = pend_col_any && pick_ready && (pick_ok != '0) &&
+                       !(scrub_hold_q && !pick_write && pick_entry.scrub);
+
+  // The chain goes first when its burst may issue, and a pick beside it is dropped. While
+  // the chain waits for its spacing, a pick of another bank may use the column slot.
+  always_comb begin
+    if (chain_go) begin
+      col_entry = chain_entry_q;
+      col_index = chain_index_q;
+      col_write = chain_write_q;
+      col_more  = chain_more;
+      col_bank  = chain_bank;
+    end else begin
+      col_entry = pick_entry;
+      col_index = pick_index;
+      col_write = pick_write;
+      col_more  = pick_more;
+      col_bank  = pick_bank;
+    end
+  end
+
+  assign col_ok    = chain_go ? chain_ok : pick_ok;
+  assign col_valid = chain_go || pick_valid;
   assign row_valid = pend_row_any && (row_ok != '0);
 
   logic [HALVES-1:0] col_left, col_half_bit;
@@ -569,7 +659,8 @@ module lmb_sched_sc
   always_comb begin
     logic [CMD_SLOTS-1:0] ok_row, ok_idle;
     logic idle_go;
-    idle_go = idle_valid && !(col_issue && col_bank == idle_bank);
+    idle_go = idle_valid && !(col_issue && col_bank == idle_bank) &&
+        !(chain_q && chain_bank == idle_bank);
     for (int s = 0; s < CMD_SLOTS; s++) ok_idle[s] = idle_perm[s][idle_bank];
     ok_row    = row_valid ? (row_ok & slot_free) : '0;
     ok_idle   = idle_go ? (ok_idle & slot_free) : '0;
@@ -625,6 +716,32 @@ module lmb_sched_sc
     if (other_ok) cmd_d[other_slot] = other_cmd;
   end
 
+  // Chain state. A pick whose burst issues and is not its entry's last starts a chain unless
+  // one is running. The queue takes the halves of the bursts a cycle after cmd_o, so the
+  // chain keeps its own copy of them.
+  logic chain_d, chain_write_d;
+  logic [QIDX_W-1:0] chain_index_d;
+  q_entry_t chain_entry_d;
+
+  always_comb begin
+    chain_d       = chain_q;
+    chain_write_d = chain_write_q;
+    chain_index_d = chain_index_q;
+    chain_entry_d = chain_entry_q;
+    if (col_issue && chain_go) begin
+      chain_d = !col_last;
+      chain_entry_d.done = chain_entry_q.done | col_half_bit;
+    end else if (col_issue && !chain_q && !col_last) begin
+      chain_d            = 1'b1;
+      chain_write_d      = pick_write;
+      chain_index_d      = pick_index;
+      chain_entry_d      = pick_entry;
+      chain_entry_d.done = pick_entry.done | col_half_bit;
+    end else if (chain_stop) begin
+      chain_d = 1'b0;
+    end
+  end
+
   // Decisions for the queues, registered with the commands
   always_comb begin
     dec_d.col_valid = col_issue;
@@ -657,20 +774,28 @@ module lmb_sched_sc
   // State
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cmd_q        <= '0;
-      dec_q        <= '0;
-      yield_q      <= '0;
-      drain_q      <= 1'b0;
-      retire_q     <= '0;
-      settle_q     <= {NUM_RANKS{SETTLE_W'(SETTLE)}};
-      setup_seen_q <= 1'b0;
+      cmd_q         <= '0;
+      dec_q         <= '0;
+      chain_q       <= 1'b0;
+      chain_write_q <= 1'b0;
+      chain_index_q <= '0;
+      chain_entry_q <= '0;
+      yield_q       <= '0;
+      drain_q       <= 1'b0;
+      retire_q      <= '0;
+      settle_q      <= {NUM_RANKS{SETTLE_W'(SETTLE)}};
+      setup_seen_q  <= 1'b0;
     end else begin
-      cmd_q        <= cmd_d;
-      dec_q        <= dec_d;
-      yield_q      <= yield_d;
-      drain_q      <= drain_d;
-      retire_q     <= retire_i;
-      setup_seen_q <= setup_seen_q || setup_i;
+      cmd_q         <= cmd_d;
+      dec_q         <= dec_d;
+      chain_q       <= chain_d;
+      chain_write_q <= chain_write_d;
+      chain_index_q <= chain_index_d;
+      chain_entry_q <= chain_entry_d;
+      yield_q       <= yield_d;
+      drain_q       <= drain_d;
+      retire_q      <= retire_i;
+      setup_seen_q  <= setup_seen_q || setup_i;
       for (int r = 0; r < NUM_RANKS; r++) begin
         if (retire_rise[r]) settle_q[r] <= '0;
         else if (rank_settling[r] && q2s_i.rd.count != (QIDX_W + 1)'(QDEPTH)) begin
@@ -682,7 +807,7 @@ module lmb_sched_sc
 
   assign cmd_o = cmd_q;
   assign idle_o = !q2s_i.busy && (cmd_q == '0) && !col_issue && !other_ok && !pend_col_any &&
-                  !pend_row_any && (col_cand_q == '0) && (row_cand_q == '0);
+                  !chain_q && !pend_row_any && (col_cand_q == '0) && (row_cand_q == '0);
 
   // The table handed to maintenance already includes the commands on cmd_o now
   always_comb begin
@@ -740,6 +865,16 @@ module lmb_sched_sc
   `LMB_ASSERT(a_decision_on_cmd,
               !dec_q.row_valid || (cmd_q[0] == dec_q.row_cmd) || (cmd_q[1] == dec_q.row_cmd),
               clk_i, rst_ni)
+  `LMB_ASSERT(a_chain_apart, !chain_q || !pend_col_any || pick_bank != chain_bank, clk_i, rst_ni)
+  `LMB_ASSERT(
+      a_chain_queued,
+      !chain_q || (chain_write_q ? q2s_i.wr.valid[chain_index_q] : q2s_i.rd.valid[chain_index_q]),
+      clk_i, rst_ni)
+  `LMB_ASSERT(a_chain_not_done, !chain_q || halves_left(chain_entry_q.mask, chain_entry_q.done
+              ) != '0, clk_i, rst_ni)
+  `LMB_COVER(c_chain_burst, col_issue && chain_go, clk_i, rst_ni)
+  `LMB_COVER(c_chain_stopped, chain_q && chain_stop && !(col_issue && chain_go), clk_i, rst_ni)
+  `LMB_COVER(c_pick_beside_chain, col_issue && chain_q && !chain_go, clk_i, rst_ni)
   `LMB_COVER(c_scrub_read, cmd_d[0].scrub || cmd_d[1].scrub, clk_i, rst_ni)
   `LMB_COVER(c_column_waits_for_offer, maint_go && col_valid && !col_issue, clk_i, rst_ni)
   `LMB_COVER(c_column_dropped, pend_col_any && !col_issue, clk_i, rst_ni)

@@ -142,6 +142,7 @@ module tb_sched #(
       .slot_starved_i(slot_starved_i),
       .scrub_hold_i  (1'b0),
       .timing_ok_i   (timing_ok),
+      .timing_ahead_i(timing_ok),
       .maint_i       (maint),
       .stat_o        (sched_stat),
       .cmd_o         (cmd_o),

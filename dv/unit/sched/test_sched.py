@@ -10,9 +10,11 @@ import cocotb
 import pytest
 from cocotb.triggers import FallingEdge
 
+import lmb_layout as L
 from lmb_runner import ROOT, read_filelist, run_sim
 from sched_bench import Read, SchedBench, Write
-from sched_fields import TIMING_DEFAULTS
+from sched_fields import TIMING_DEFAULTS, bank_index
+from timing_model import TimingModel
 
 SEEDS = json.loads((ROOT / "dv" / "tests" / "cases" / "sched_seeds.json").read_text())
 MODEL_TIMING = os.environ.get("SCHED_TIMING", "model") == "model"
@@ -439,6 +441,127 @@ async def test_scrub_read_last(dut):
         f"scrub read at cycle {scrub.done_cycle}, before the host read at {last_host}"
     report("scrub read behind host reads",
            f"issued {scrub.done_cycle - last_host} cycles after the last host read")
+
+def slot_rounded(limit):
+    """Smallest gap of command slots, which sit on even tCK, that meets a limit."""
+    return limit + limit % 2
+
+
+def tck_of(cycle, slot):
+    return 4 * cycle + 2 * slot
+
+
+def first_permitted(b, sc, field, rank, bg, ba, after, before):
+    """First tCK after the tCK `after` at which the bench's timing model, fed with every
+    command of the sub-channel that issued before (cycle, slot) `before`, permits the
+    command of `field` (act, rd, wr or pre) to the bank."""
+    model = TimingModel(b.limits, b.mode_2x)
+    for cycle, slot, c in b.setup_log[sc] + b.cmd_log[sc]:
+        if (cycle, slot) >= before:
+            break
+        model.command(tck_of(cycle, slot), c)
+    bank = bank_index(rank, bg, ba)
+    tck = after + 2
+    while not L.unpack(L.TIMING_OK, model.ok(tck))[field] >> bank & 1:
+        tck += 2
+        assert tck < after + 4000, f"{field} never permitted to bank {bank}"
+    return tck
+
+
+def bursts(b, sc, name, tag, first, last):
+    """(cycle, slot) of the RD or WR of one request, by its tag or slot."""
+    return [(cycle, slot) for cycle, slot, c in b.cmd_log[sc]
+            if c["name"] == name and c["tag"] == tag and first <= cycle <= last]
+
+
+@cocotb.test()
+async def test_burst_chain(dut):
+    """256-byte reads, then 256-byte writes, all to one bank and row. Every burst after the
+    first of a request issues in the first slot that the timing model permits after the
+    burst before it, which at the reset timing set is the slot-rounded T_CCD_L for reads and
+    T_CCD_L_WR for writes."""
+    b = bench(dut, seed=SEEDS["chain"], refresh=False)
+    rank, bg, ba, row = 0, 3, 1, 0x0ABC
+    reads = [Read(0, rank, bg, ba, row, i, 0, 7) for i in range(8)]
+    writes = [Write(0, rank, bg, ba, row, 8 + i, 0xFF) for i in range(6)]
+    b.rd_todo[0].extend(reads)
+    await b.start()
+    await b.run_until_done(2000)
+    b.wr_todo[0].extend(writes)
+    await b.run_until_done(4000)
+
+    def check(requests, name, tag_of, limit):
+        gaps, starts = [], []
+        for request in requests:
+            issued = bursts(b, 0, name, tag_of(request), request.push_cycle, request.done_cycle)
+            assert len(issued) == 4, f"{name} of one request: {issued}"
+            starts.append(tck_of(*issued[0]))
+            for previous, current in zip(issued, issued[1:]):
+                expected = first_permitted(b, 0, name.lower(), rank, bg, ba, tck_of(*previous), current)
+                gap = tck_of(*current) - tck_of(*previous)
+                assert tck_of(*current) == expected, \
+                    f"{name} at tCK {tck_of(*current)}, {gap} after the burst before, " \
+                    f"first permitted at {expected}"
+                assert gap == slot_rounded(limit), f"{name} bursts {gap} tCK apart"
+                gaps.append(gap)
+        apart = [later - earlier for earlier, later in zip(starts, starts[1:])]
+        return gaps, apart
+
+    read_gaps, _ = check(reads, "RD", lambda r: r.tag, b.limits["t_ccd_l"])
+    write_gaps, _ = check(writes, "WR", lambda w: w.slot, b.limits["t_ccd_l_wr"])
+    # Separate requests: from the last burst of one to the first burst of the next
+    between = {}
+    for name in ("RD", "WR"):
+        issued = [tck_of(cycle, slot) for cycle, slot, c in b.cmd_log[0] if c["name"] == name]
+        between[name] = sorted({later - earlier for earlier, later in zip(issued, issued[1:])})
+    rd = [tck_of(cycle, slot) for cycle, slot, c in b.cmd_log[0] if c["name"] == "RD"]
+    occupancy = 8 * len(rd) / (rd[-1] + 8 - rd[0])
+    dram = 8 / slot_rounded(b.limits["t_ccd_l"])
+    report("single-bank 256-byte requests",
+           f"RD bursts of a request {read_gaps[0]} tCK apart, WR bursts {write_gaps[0]} tCK apart, "
+           f"gaps between RD {between['RD']} and between WR {between['WR']} tCK, "
+           f"read stream data-bus occupancy {occupancy:.3f} against {dram:.3f} that T_CCD_L allows")
+
+
+@cocotb.test()
+async def test_turnaround_other_rank(dut):
+    """Open page. The banks of both ranks are opened first. Then a drain of rank 0 writes
+    runs while row hits of rank 1 wait, and the first RD after the drain issues exactly
+    T_WTR_RANK (slot-rounded) after the last WR, in the first slot the timing model permits."""
+    b = bench(dut, seed=SEEDS["turnaround"], page="open", wm=(2, 10), refresh=False)
+    rows = {(rank, bg): 0x100 + 16 * rank + bg for rank in range(2) for bg in range(8)}
+    for (rank, bg), row in rows.items():
+        b.rd_todo[0].append(Read(0, rank, bg, 0, row, 0, 0, 1))
+    await b.start()
+    await b.run_until_done(2000)
+
+    # Queue everything with traffic off, so that the drain starts with the reads waiting
+    b.traffic = 0
+    writes = [Write(0, 0, i % 8, 0, rows[(0, i % 8)], 1 + i // 8, 0x03) for i in range(12)]
+    reads = [Read(0, 1, bg, 0, rows[(1, bg)], 2, 0, 1) for bg in range(8)]
+    b.wr_todo[0].extend(writes)
+    b.rd_todo[0].extend(reads)
+    await b.cycles(40)
+    assert all(w.push_cycle is not None for w in writes) and all(r.push_cycle is not None for r in reads)
+    start = b.cycle
+    b.traffic = 1
+    await b.run_until_done(2000)
+
+    log = [(cycle, slot, c) for cycle, slot, c in b.cmd_log[0] if cycle > start]
+    first_rd = next(i for i, (_, _, c) in enumerate(log) if c["name"] == "RD")
+    last_wr = max(i for i, (_, _, c) in enumerate(log[:first_rd]) if c["name"] == "WR")
+    assert sum(c["name"] == "WR" for _, _, c in log[:first_rd]) >= 8, "the drain did not run first"
+    wr_cycle, wr_slot, wr = log[last_wr]
+    rd_cycle, rd_slot, rd = log[first_rd]
+    assert (wr["rank"], rd["rank"]) == (0, 1)
+    gap = tck_of(rd_cycle, rd_slot) - tck_of(wr_cycle, wr_slot)
+    expected = first_permitted(b, 0, "rd", 1, rd["bg"], rd["ba"], tck_of(wr_cycle, wr_slot),
+                               (rd_cycle, rd_slot))
+    assert tck_of(rd_cycle, rd_slot) == expected, \
+        f"RD {gap} tCK after the last WR, first permitted {expected - tck_of(wr_cycle, wr_slot)}"
+    assert gap == slot_rounded(b.limits["t_wtr_rank"]), f"RD {gap} tCK after the last WR"
+    report("read of the other rank after a drain", f"first RD {gap} tCK after the last WR")
+
 
 async def random_mix(dut, seed, page, limits=None):
     b = bench(dut, seed=seed, page=page, wm=(4, 12), limits=limits)
