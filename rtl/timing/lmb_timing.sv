@@ -13,7 +13,8 @@ module lmb_timing (
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [lmb_pkg::NUM_SC-1:0] ref_2x_i,  // refresh mode the DRAM is set to
     input lmb_pkg::cmd_pair_t [lmb_pkg::NUM_SC-1:0] cmd_i,
-    output lmb_pkg::timing_ok_pair_t [lmb_pkg::NUM_SC-1:0] ok_o
+    output lmb_pkg::timing_ok_pair_t [lmb_pkg::NUM_SC-1:0] ok_o,
+    output lmb_pkg::timing_ok_pair_t [lmb_pkg::NUM_SC-1:0] ok_ahead_o
 );
 
   import lmb_pkg::*;
@@ -50,5 +51,8 @@ module lmb_timing (
         .ok_o    (ok_o[sc])
     );
   end
+
+  // Look-ahead permissions, for now the same as ok_o
+  assign ok_ahead_o = ok_o;
 
 endmodule
