@@ -37,9 +37,12 @@ ${LMB_ROOT}/rtl/admit/lmb_admit_scrub.sv
 ${LMB_ROOT}/rtl/admit/lmb_admit_out.sv
 ${LMB_ROOT}/rtl/admit/lmb_admit_popcount.sv
 ${LMB_ROOT}/rtl/admit/lmb_admit.sv
-${LMB_ROOT}/rtl/sched/lmb_sched_pick.sv
+${LMB_ROOT}/rtl/sched/lmb_sched_winner.sv
 ${LMB_ROOT}/rtl/sched/lmb_sched_bank.sv
 ${LMB_ROOT}/rtl/sched/lmb_sched_check.sv
+${LMB_ROOT}/rtl/sched/lmb_sched_cand.sv
+${LMB_ROOT}/rtl/sched/lmb_sched_pick.sv
+${LMB_ROOT}/rtl/sched/lmb_sched_issue.sv
 ${LMB_ROOT}/rtl/sched/lmb_sched_sc.sv
 ${LMB_ROOT}/rtl/sched/lmb_sched.sv
 ${LMB_ROOT}/rtl/timing/lmb_timing_bank.sv

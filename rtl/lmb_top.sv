@@ -126,7 +126,7 @@ module lmb_top
   // Scheduling
   lmb_sched_pkg::q2s_t [NUM_SC-1:0] q2s;
   lmb_sched_pkg::s2q_t [NUM_SC-1:0] s2q;
-  timing_ok_pair_t [NUM_SC-1:0] timing_ok;
+  timing_ok_pair_t [NUM_SC-1:0] timing_ok, timing_ahead;
   cmd_pair_t [NUM_SC-1:0] cmd;
 
   // Rank maintenance, rank state and patrol scrub
@@ -294,7 +294,7 @@ module lmb_top
       .slot_starved_i(slot_starved),
       .scrub_hold_i  (scrub_hold),
       .timing_ok_i   (timing_ok),
-      .timing_ahead_i(timing_ok),
+      .timing_ahead_i(timing_ahead),
       .maint_i       (maint),
       .stat_o        (sched_stat),
       .cmd_o         (cmd),
@@ -302,12 +302,13 @@ module lmb_top
   );
 
   lmb_timing u_timing (
-      .clk_i   (clk_mem_i),
-      .rst_ni  (rst_mem_n),
-      .cfg_i   (mem_cfg),
-      .ref_2x_i(rank_stat.ref_2x),
-      .cmd_i   (cmd),
-      .ok_o    (timing_ok)
+      .clk_i     (clk_mem_i),
+      .rst_ni    (rst_mem_n),
+      .cfg_i     (mem_cfg),
+      .ref_2x_i  (rank_stat.ref_2x),
+      .cmd_i     (cmd),
+      .ok_o      (timing_ok),
+      .ok_ahead_o(timing_ahead)
   );
 
   lmb_refresh u_refresh (

@@ -126,4 +126,35 @@ package lmb_sched_pkg;
     return LEVEL_W'(1) + LEVEL_W'(class_index) + (overdue ? LEVEL_W'(CLASSES) : '0);
   endfunction
 
+  // Commands on cmd_o now, as the stages of the scheduler look them up
+  typedef struct packed {
+    logic                    col;        // RD or WR
+    logic                    col_write;
+    logic                    col_slot;
+    logic [RANK_W-1:0]       col_rank;
+    logic [BG_W-1:0]         col_bg;
+    logic                    act_any;
+    logic                    act_slot;
+    logic [RANK_W-1:0]       act_rank;
+    logic [BG_W-1:0]         act_bg;
+    logic [NUM_RANKS-1:0]    act;        // per rank
+    logic [NUM_RANKS-1:0]    pre;
+    logic [NUM_RANKS-1:0]    rank;       // any command
+    logic [NUM_RANKS-1:0]    rank_cmd;   // rank-level command
+    logic [BANKS_PER_SC-1:0] bank;       // any command that covers the bank
+  } cmd_now_t;
+
+  // Decisions of the issue stage that the queues and the bank table take a cycle later
+  typedef struct packed {
+    logic                  col_valid;
+    logic                  col_write;
+    logic [QIDX_W-1:0]     col_index;
+    logic                  col_last;
+    logic                  col_ap;
+    logic [BANK_IDX_W-1:0] col_bank;
+    logic [SECTORS-1:0]    col_mask;
+    logic                  row_valid;
+    dram_cmd_t             row_cmd;
+  } decision_t;
+
 endpackage

@@ -144,6 +144,7 @@ class SchedBench:
         dut.slot_urgent_i.value = 0
         dut.slot_starved_i.value = 0
         dut.timing_ok_i.value = 0
+        dut.timing_ahead_i.value = 0
         dut.setup_i.value = 0
         await ClockCycles(dut.clk_i, 5)
         dut.rst_ni.value = 1
@@ -186,13 +187,16 @@ class SchedBench:
         raise AssertionError("rank setup did not finish")
 
     def _drive_model_ok(self):
-        """Permissions of the timing model for both slots of the next cycle."""
-        ok = 0
+        """Permissions of the timing model for both slots of the next cycle, and for the
+        look-ahead port those of the cycle after it, from the same commands."""
+        ok = ahead = 0
         for sc in range(F.NUM_SC):
             for slot in range(F.CMD_SLOTS):
-                value = self.models[sc].ok(4 * (self.cycle + 1) + 2 * slot)
-                ok |= value << ((sc * F.CMD_SLOTS + slot) * F.OK_W)
+                shift = (sc * F.CMD_SLOTS + slot) * F.OK_W
+                ok |= self.models[sc].ok(4 * (self.cycle + 1) + 2 * slot) << shift
+                ahead |= self.models[sc].ok(4 * (self.cycle + 2) + 2 * slot) << shift
         self.dut.timing_ok_i.value = ok
+        self.dut.timing_ahead_i.value = ahead
 
     # Per-cycle work at the falling edge
     async def _run(self):

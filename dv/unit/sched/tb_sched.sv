@@ -30,6 +30,7 @@ module tb_sched #(
     input logic [lmb_pkg::NUM_SLOTS-1:0] slot_urgent_i,
     input logic [lmb_pkg::NUM_SC-1:0] slot_starved_i,
     input lmb_pkg::timing_ok_pair_t [lmb_pkg::NUM_SC-1:0] timing_ok_i,
+    input lmb_pkg::timing_ok_pair_t [lmb_pkg::NUM_SC-1:0] timing_ahead_i,
     output lmb_pkg::rank_stat_t rank_stat_o,
     output lmb_pkg::maint_req_t [lmb_pkg::NUM_SC-1:0] maint_o,
     output lmb_pkg::cmd_pair_t [lmb_pkg::NUM_SC-1:0] cmd_o,
@@ -41,7 +42,7 @@ module tb_sched #(
   mem_cfg_t cfg;
   lmb_sched_pkg::q2s_t [NUM_SC-1:0] q2s;
   lmb_sched_pkg::s2q_t [NUM_SC-1:0] s2q;
-  timing_ok_pair_t [NUM_SC-1:0] timing_ok;
+  timing_ok_pair_t [NUM_SC-1:0] timing_ok, timing_ahead;
   dec_req_t [RREQ_LANES-1:0] rreq_none;
   dec_req_t wreq_none;
   wdata_entry_t wdat_none;
@@ -142,7 +143,7 @@ module tb_sched #(
       .slot_starved_i(slot_starved_i),
       .scrub_hold_i  (1'b0),
       .timing_ok_i   (timing_ok),
-      .timing_ahead_i(timing_ok),
+      .timing_ahead_i(timing_ahead),
       .maint_i       (maint),
       .stat_o        (sched_stat),
       .cmd_o         (cmd_o),
@@ -155,11 +156,13 @@ module tb_sched #(
         .rst_ni  (rst_ni),
         .cfg_i   (cfg),
         .ref_2x_i(rank_stat_o.ref_2x),
-        .cmd_i   (cmd_o),
-        .ok_o    (timing_ok)
+        .cmd_i     (cmd_o),
+        .ok_o      (timing_ok),
+        .ok_ahead_o(timing_ahead)
     );
   end else begin : g_model
-    assign timing_ok = timing_ok_i;
+    assign timing_ok    = timing_ok_i;
+    assign timing_ahead = timing_ahead_i;
   end
 
 endmodule

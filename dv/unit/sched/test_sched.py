@@ -245,7 +245,7 @@ async def test_retire_during_drain(dut):
     await b.start()
 
     # Retire while the drain runs and the rank has both reads and write slots queued
-    drain = dut.u_sched.g_sc[sc].u_sc.drain_q
+    drain = dut.u_sched.g_sc[sc].u_sc.u_cand.drain_q
     while True:
         await FallingEdge(dut.clk_i)
         assert b.cycle < 2000, "no write drain with reads and writes of the rank queued"
@@ -563,6 +563,53 @@ async def test_turnaround_other_rank(dut):
     report("read of the other rank after a drain", f"first RD {gap} tCK after the last WR")
 
 
+@cocotb.test()
+async def test_limit_bound_first_slot(dut):
+    """Open page. Single reads to closed banks of rank 0 each issue their RD in the first slot
+    that T_RCD allows after their own ACT. Then a drain of rank 0 writes runs while row hits
+    of rank 0 in other bank groups wait, and the first RD issues in the first slot that
+    T_WTR_S allows after the last WR. Both are checked against the timing model."""
+    b = bench(dut, seed=SEEDS["limit_bound"], page="open", wm=(2, 10), refresh=False)
+    await b.start()
+    act_gaps = []
+    for bg in range(4, 8):
+        read = Read(0, 0, bg, 2, 0x200 + bg, 1, 0, 1)
+        b.rd_todo[0].append(read)
+        await b.run_until_done(500)
+        await b.cycles(4)
+        acts = [(cycle, slot) for cycle, slot, c in b.cmd_log[0]
+                if c["name"] == "ACT" and (c["bg"], c["ba"]) == (bg, 2)]
+        (rd_at,) = bursts(b, 0, "RD", read.tag, read.push_cycle, read.done_cycle)
+        expected = first_permitted(b, 0, "rd", 0, bg, 2, tck_of(*acts[-1]), rd_at)
+        gap = tck_of(*rd_at) - tck_of(*acts[-1])
+        assert tck_of(*rd_at) == expected, \
+            f"RD {gap} tCK after its ACT, first permitted {expected - tck_of(*acts[-1])}"
+        act_gaps.append(gap)
+
+    # A drain of rank 0 writes, with row hits of rank 0 waiting in the opened banks
+    b.traffic = 0
+    writes = [Write(0, 0, i % 4, 0, 0x300 + i % 4, i // 4, 0x03) for i in range(12)]
+    reads = [Read(0, 0, bg, 2, 0x200 + bg, 2, 0, 1) for bg in range(4, 8)]
+    b.wr_todo[0].extend(writes)
+    b.rd_todo[0].extend(reads)
+    await b.cycles(40)
+    start = b.cycle
+    b.traffic = 1
+    await b.run_until_done(2000)
+    log = [(cycle, slot, c) for cycle, slot, c in b.cmd_log[0] if cycle > start]
+    first_rd = next(i for i, (_, _, c) in enumerate(log) if c["name"] == "RD")
+    last_wr = max(i for i, (_, _, c) in enumerate(log[:first_rd]) if c["name"] == "WR")
+    assert sum(c["name"] == "WR" for _, _, c in log[:first_rd]) >= 8, "the drain did not run first"
+    wr_cycle, wr_slot, _ = log[last_wr]
+    rd_cycle, rd_slot, rd = log[first_rd]
+    wr_tck, rd_tck = tck_of(wr_cycle, wr_slot), tck_of(rd_cycle, rd_slot)
+    expected = first_permitted(b, 0, "rd", 0, rd["bg"], rd["ba"], wr_tck, (rd_cycle, rd_slot))
+    assert rd_tck == expected, \
+        f"RD {rd_tck - wr_tck} tCK after the last WR, first permitted {expected - wr_tck}"
+    report("limit-bound reads", f"RD {sorted(set(act_gaps))} tCK after its own ACT, "
+           f"first RD {rd_tck - wr_tck} tCK after the last WR of a drain to its rank")
+
+
 async def random_mix(dut, seed, page, limits=None):
     b = bench(dut, seed=seed, page=page, wm=(4, 12), limits=limits)
     rng = b.rng
@@ -652,6 +699,14 @@ def test_sched_model_timing(part):
     run("model", part)
 
 
-@pytest.mark.parametrize("part", PARTS)
+# lmb_timing drives ok_ahead_o from ok_o so far, which permits an issue one cycle early
+# rather than two, so its limit-bound reads still issue one memory cycle late
+RTL_KNOWN = {"test_limit_bound_first_slot": "lmb_timing does not yet form its look-ahead "
+             "permissions for the cycle after next"}
+
+
+@pytest.mark.parametrize("part", [
+    pytest.param(part, marks=pytest.mark.xfail(strict=True, reason=RTL_KNOWN[part]))
+    if part in RTL_KNOWN else part for part in PARTS])
 def test_sched_rtl_timing(part):
     run("rtl", part)

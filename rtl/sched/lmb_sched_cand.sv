@@ -1,0 +1,198 @@
+// Mode and candidate stages of one sub-channel. The mode stage decides whether reads or
+// writes are served and registers that once per entry and once per bank. The candidate stage
+// registers, per entry of the class being served that is its bank's winner, whether it can
+// take a column command or an ACT or PRE, its bank and which other entries outrank it.
+`include "lmb_assert.svh"
+
+module lmb_sched_cand
+  import lmb_pkg::*;
+  import lmb_sched_pkg::*;
+(
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    // Only the water marks and the QoS map are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sc_cfg_t                                     cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                        traffic_en_i,
+    input  logic                                        slot_starved_i,
+    // Read side of the queues and the write side with the slot levels filled in
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  q_side_t                                     reads_i,
+    input  q_side_t                                     writes_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Each stage reads its own fields of the commands now
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cmd_now_t                                    now_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic     [BANKS_PER_SC-1:0]                 bank_held_i,
+    // Banks of the picks in the issue stage and of its burst chain
+    input  logic                                        pick_valid_i,
+    input  logic     [  BANK_IDX_W-1:0]                 pick_bank_i,
+    input  logic                                        chain_valid_i,
+    input  logic     [  BANK_IDX_W-1:0]                 chain_bank_i,
+    input  logic                                        row_valid_i,
+    input  logic     [  BANK_IDX_W-1:0]                 row_bank_i,
+    // Registered results, one per entry unless named per bank
+    output logic     [      QDEPTH-1:0]                 write_o,
+    output logic     [BANKS_PER_SC-1:0]                 bank_write_o,
+    output logic     [      QDEPTH-1:0]                 col_cand_o,
+    output logic     [      QDEPTH-1:0]                 row_cand_o,
+    output logic     [      QDEPTH-1:0]                 scrub_o,
+    output logic     [      QDEPTH-1:0]                 open_o,
+    output logic     [      QDEPTH-1:0][BANK_IDX_W-1:0] read_bank_o,
+    output logic     [      QDEPTH-1:0][BANK_IDX_W-1:0] write_bank_o,
+    output logic     [      QDEPTH-1:0][    QDEPTH-1:0] beaten_o
+);
+
+  // Mode stage. Entries of held banks do not count, so that a drain does not hold the other
+  // rank's reads for a whole refresh.
+  logic drain_q, drain_d;
+  logic [QDEPTH-1:0] read_unblocked, write_unblocked;
+  logic read_ready_any, write_ready_any, urgent_any, write_mode, use_write;
+
+  always_comb begin
+    for (int i = 0; i < QDEPTH; i++) begin
+      read_unblocked[i]  = !bank_held_i[bank_index(reads_i.entry[i])];
+      write_unblocked[i] = !bank_held_i[bank_index(writes_i.entry[i])];
+    end
+  end
+
+  assign read_ready_any  = |(reads_i.valid & reads_i.ready & read_unblocked);
+  assign write_ready_any = |(writes_i.valid & writes_i.ready & write_unblocked);
+  assign urgent_any      = |writes_i.overdue;
+
+  always_comb begin
+    if (drain_q) drain_d = (writes_i.count > (QIDX_W + 1)'(cfg_i.wm_low));
+    else drain_d = (writes_i.count >= (QIDX_W + 1)'(cfg_i.wm_high));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) drain_q <= 1'b0;
+    else drain_q <= drain_d;
+  end
+
+  // A drain whose writes all wait, for example on older reads of their blocks, lets reads
+  // through so that it never deadlocks.
+  assign write_mode = drain_q || slot_starved_i || urgent_any || !read_ready_any;
+  assign use_write  = write_mode && write_ready_any;
+
+  // The mode is held once per entry in each stage, so that no single register drives every
+  // candidate, and once per bank for the permission lookups of the pick stage. The keep
+  // attribute stops synthesis from merging the copies again.
+  logic [QDEPTH-1:0] mode_q, cand_write_q;
+  logic [BANKS_PER_SC-1:0] bank_mode_q, bank_write_q;
+
+  for (genvar i = 0; i < QDEPTH; i++) begin : g_mode
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        mode_q[i]       <= 1'b0;
+        cand_write_q[i] <= 1'b0;
+      end else begin
+        mode_q[i]       <= use_write;
+        cand_write_q[i] <= mode_q[i];
+      end
+    end
+  end
+
+  for (genvar b = 0; b < BANKS_PER_SC; b++) begin : g_bank_mode
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bank_mode_q[b]  <= 1'b0;
+        bank_write_q[b] <= 1'b0;
+      end else begin
+        bank_mode_q[b]  <= use_write;
+        bank_write_q[b] <= bank_mode_q[b];
+      end
+    end
+  end
+
+  // Candidate stage. Queue state counts the commands up to the previous cycle, so entries
+  // of a bank with a command on cmd_o now, a pick in the issue stage or a burst chain are
+  // left out.
+  logic [QDEPTH-1:0] col_cand, row_cand, cand_scrub, cand_open;
+  logic [QDEPTH-1:0][BANK_IDX_W-1:0] cand_bank;
+  logic [QDEPTH-1:0][LEVEL_W-1:0] level;
+  logic [QDEPTH-1:0][QDEPTH-1:0] older, beaten;
+
+  always_comb begin
+    for (int i = 0; i < QDEPTH; i++) begin
+      q_entry_t entry;
+      logic valid, win, hit, overdue, scrub, busy, base;
+      entry = mode_q[i] ? writes_i.entry[i] : reads_i.entry[i];
+      valid = mode_q[i] ? writes_i.valid[i] : reads_i.valid[i];
+      win = mode_q[i] ? writes_i.win[i] : reads_i.win[i];
+      hit = mode_q[i] ? writes_i.hit[i] : reads_i.hit[i];
+      overdue = mode_q[i] ? writes_i.overdue[i] : reads_i.overdue[i];
+      older[i] = mode_q[i] ? writes_i.older[i] : reads_i.older[i];
+      cand_open[i] = mode_q[i] ? writes_i.open[i] : reads_i.open[i];
+      cand_bank[i] = bank_index(entry);
+      scrub = !mode_q[i] && entry.scrub;
+      busy = now_i.bank[cand_bank[i]] || (pick_valid_i && cand_bank[i] == pick_bank_i) ||
+          (chain_valid_i && cand_bank[i] == chain_bank_i) ||
+          (row_valid_i && cand_bank[i] == row_bank_i);
+      base = traffic_en_i && valid && win && !bank_held_i[cand_bank[i]] && !busy;
+      col_cand[i] = base && hit;
+      row_cand[i] = base && !hit;
+      cand_scrub[i] = scrub;
+      level[i] = rank_level(scrub, overdue && !scrub, cfg_i.qos_class[entry.prio]);
+    end
+  end
+
+  // Order of the candidates, the highest level first and then the oldest. One block per
+  // row keeps each loop under the unroll limit of the synthesis front end.
+  for (genvar i = 0; i < QDEPTH; i++) begin : g_order
+    always_comb begin
+      for (int j = 0; j < QDEPTH; j++) begin
+        beaten[i][j] = (i != j) &&
+            ((level[j] > level[i]) || ((level[j] == level[i]) && older[i][j]));
+      end
+    end
+  end
+
+  logic [QDEPTH-1:0] col_cand_q, row_cand_q, cand_scrub_q, cand_open_q;
+  logic [QDEPTH-1:0][BANK_IDX_W-1:0] read_bank_q, write_bank_q;
+  logic [QDEPTH-1:0][QDEPTH-1:0] beaten_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      col_cand_q   <= '0;
+      row_cand_q   <= '0;
+      cand_scrub_q <= '0;
+      cand_open_q  <= '0;
+      read_bank_q  <= '0;
+      write_bank_q <= '0;
+      beaten_q     <= '0;
+    end else begin
+      col_cand_q   <= col_cand;
+      row_cand_q   <= row_cand;
+      cand_scrub_q <= cand_scrub;
+      cand_open_q  <= cand_open;
+      for (int i = 0; i < QDEPTH; i++) begin
+        read_bank_q[i]  <= bank_index(reads_i.entry[i]);
+        write_bank_q[i] <= bank_index(writes_i.entry[i]);
+      end
+      beaten_q <= beaten;
+    end
+  end
+
+  assign write_o      = cand_write_q;
+  assign bank_write_o = bank_write_q;
+  assign col_cand_o   = col_cand_q;
+  assign row_cand_o   = row_cand_q;
+  assign scrub_o      = cand_scrub_q;
+  assign open_o       = cand_open_q;
+  assign read_bank_o  = read_bank_q;
+  assign write_bank_o = write_bank_q;
+  assign beaten_o     = beaten_q;
+
+  `LMB_ASSERT(a_candidate_one_kind, (col_cand & row_cand) == '0, clk_i, rst_ni)
+  `LMB_ASSERT(
+      a_mode_copies_equal,
+      (cand_write_q == '0 || cand_write_q == '1) && (bank_write_q == {BANKS_PER_SC{cand_write_q[0]}}),
+      clk_i, rst_ni)
+  `LMB_COVER(c_drain, drain_q, clk_i, rst_ni)
+
+endmodule
