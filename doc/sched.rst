@@ -7,8 +7,12 @@ tCK phase 0 and one in phase 2, and at most one of them is a column command.
 We pick one column command among the row hits and one ACT or PRE among the
 other banks, or the maintenance command offered by ``lmb_refresh`` in place
 of the latter, and register both into ``cmd_o``. The pick takes three cycles
-after the read or write mode is chosen, described under `Pipeline`_. The two sub-channels are independent copies of
-``lmb_sched_sc``, which keeps its open-row table in ``lmb_sched_bank`` and its
+after the read or write mode is chosen, described under `Pipeline`_. A request
+of several bursts goes through the pick once, and its later bursts follow from
+the issue stage at the DRAM's own spacing (see `Burst chain`_). The two
+sub-channels are independent copies of ``lmb_sched_sc``. It holds one module per
+stage (``lmb_sched_cand`` for the mode and candidate stages, ``lmb_sched_pick``
+and ``lmb_sched_issue``), keeps its open-row table in ``lmb_sched_bank`` and its
 command checks in ``lmb_sched_check``.
 
 Pick
@@ -58,17 +62,18 @@ that pick against the permissions of its own slot and builds the command.
        is higher (a scrub read lowest, then the QoS classes, then the same
        classes overdue), or when the levels are equal and it is older.
    * - *t* + 1
-     - Pick stage. Each candidate is checked against ``timing_ok_i``, the
+     - Pick stage. Each candidate is checked against ``timing_ahead_i``, the
        holds of maintenance, the yield (see `Maintenance commands`_), the
-       picks waiting in the issue stage and, for a write, the ready level of
-       its slot. We take the candidate that no other candidate outranks, once
-       among the column candidates and once among the ACT and PRE candidates,
-       and register both picks as one-hot vectors.
+       picks and the burst chain in the issue stage and, for a write, the
+       ready level of its slot. We take the candidate that no other candidate
+       outranks, once among the column candidates and once among the ACT and
+       PRE candidates, and register both picks as one-hot vectors.
    * - *t* + 2
      - Issue stage. We read the picked entries from the queues, form the
-       burst, check both picks against ``timing_ok_i`` for both slots of cycle
-       *t* + 3 and against the bypass rules, add the maintenance offer or an
-       idle precharge, place the commands in their slots and register them.
+       burst, check both picks and the burst chain against ``timing_ok_i`` for
+       both slots of cycle *t* + 3 and against the bypass rules, add the
+       maintenance offer or an idle precharge, place the commands in their
+       slots and register them.
    * - *t* + 3
      - The commands are on ``cmd_o``, and ``s2q_o`` reports them to the queues
        from the same register. The queues and the bank table take them at
@@ -83,16 +88,22 @@ The registers between the stages are listed below. Every one of them is reset.
    * - Register
      - Stage
      - Contents
-   * - ``mode_q``
+   * - ``drain_q``
      - mode
-     - Writes are served, one copy per entry
+     - A write drain is running
+   * - ``mode_q``, ``bank_mode_q``
+     - mode
+     - Writes are served, one copy per entry and one per bank
    * - ``col_cand_q``, ``row_cand_q``
      - candidate
      - Column candidates and ACT or PRE candidates, one bit per entry
-   * - ``cand_open_q``, ``cand_scrub_q``, ``cand_write_q``
+   * - ``cand_open_q``, ``cand_scrub_q``
      - candidate
-     - Bank open, scrub read and class of each entry (the class again one
-       copy per entry)
+     - Bank open and scrub read, one bit per entry
+   * - ``cand_write_q``, ``bank_write_q``
+     - candidate
+     - Writes are served, one copy per entry for the class of each pick and
+       one per bank for the permission lookups of the pick stage
    * - ``read_bank_q``, ``write_bank_q``
      - candidate
      - Bank of every read entry and every write slot, for the lookups of the
@@ -100,68 +111,141 @@ The registers between the stages are listed below. Every one of them is reset.
    * - ``beaten_q``
      - candidate
      - ``beaten_q[i][j]`` is set when entry *j* outranks entry *i*
-   * - ``pend_col_rd_q``, ``pend_col_wr_q``, ``pend_row_rd_q``, ``pend_row_wr_q``
+   * - ``col_rd_q``, ``col_wr_q``, ``row_rd_q``, ``row_wr_q``
      - pick
      - The column pick and the ACT or PRE pick, one-hot, per class
-   * - ``cmd_q``, ``dec_q``
+   * - ``chain_q``, ``chain_write_q``, ``chain_index_q``, ``chain_entry_q``
      - issue
-     - Commands on ``cmd_o`` and the decisions reported on ``s2q_o``
+     - The burst chain: its class and entry, and a copy of the entry with the
+       halves issued so far
+   * - ``cmd_q``, ``dec_q``, ``yield_q``
+     - issue
+     - Commands on ``cmd_o``, the decisions reported on ``s2q_o`` and the
+       maintenance yield per rank
    * - ``ccd_s_met``, ``ccd_l_met``, ``rank_turn_met``, ``rrd_s_met``,
-       ``rrd_l_met``
+       ``rrd_l_met``, ``wtr_rank_met``, ``wtr_s_met``, ``wtr_l_met``,
+       ``rtw_met``
      - settings
      - Which spacing limits the gap from a command on ``cmd_o`` to the later
        slot of the cycle after next meets, per slot of that command
 
+The per-bank mode copies exist because the pick stage looks up the
+permissions of every bank with the mode of that bank. Every copy holds the same
+value, and ``a_mode_copies_equal`` checks that. The write slot of a sub-channel
+is the entry of the same index in its write queue, so the code indexes the slot
+vectors by entry. ``lmb_sched_sc`` stops the elaboration with an error when the
+queue depth and the number of write slots differ.
+
 ``timing_ok_i`` during cycle *n* permits an issue in cycle *n* + 1 and counts the
 commands on ``cmd_o`` up to cycle *n* - 1. The issue stage is the cycle before
 its commands are on ``cmd_o``, so it reads exactly the permissions that apply to
-them and checks the bypass rules against ``cmd_o`` as before. Every limit is
-therefore met exactly. The pick stage reads ``timing_ok_i`` one cycle earlier,
-so for its picks the permissions are one cycle early: they count neither the
-commands on ``cmd_o`` nor the picks in the issue stage. Against the picks in
-the issue stage it applies the bypass rules (they will be on ``cmd_o`` in the
-cycle before its own picks). Against ``cmd_o`` it keeps out the column
-commands and ACTs that the command there holds off for both slots of the cycle
-after next. The later slot of that cycle is 10 tCK after slot 0 and 8 tCK after
-slot 1, and we compare T_CCD_S, T_CCD_L, T_CCD_L_WR, T_RTR_RANK, T_WTW_RANK,
-T_RRD_S and T_RRD_L of the set in force with that gap. A column command of the
-other direction is always kept out. For example, behind a RD in slot 1 a RD to
-the other rank is not picked while T_RTR_RANK is 10, because neither slot of
-the cycle after next is 10 tCK away. The comparisons are registered from
-``cfg_i`` and leave out the previous set of a swap, since a wrong guess only
-costs a dropped pick. A pick that the issue stage refuses is dropped, and the
-entry becomes a candidate again two cycles later.
+them and checks the bypass rules against ``cmd_o``. Every limit is therefore
+met exactly. The pick stage reads ``timing_ahead_i`` (``ok_ahead_o`` of
+``lmb_timing``), which during cycle *n* permits an issue in cycle *n* + 2 and
+counts the same commands as ``timing_ok_i``. Its picks issue in *n* + 2, so the
+permissions are for the right cycle, but they count neither the commands on
+``cmd_o`` nor the picks in the issue stage. Against the picks in the issue
+stage the pick stage applies the bypass rules (they will be on ``cmd_o`` in the
+cycle before its own picks). Against ``cmd_o`` it keeps out the column commands
+and ACTs that the command there holds off for both slots of the cycle after
+next. The later slot of that cycle is 10 tCK after slot 0 and 8 tCK after slot
+1, and we compare the limits of the set in force with that gap:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Command on ``cmd_o``
+     - Limits compared for a candidate
+   * - RD or WR
+     - a column of the same direction: T_CCD_L or T_CCD_L_WR in its bank
+       group, T_CCD_S in the other groups of the rank, T_RTR_RANK or
+       T_WTW_RANK in the other rank
+   * - WR
+     - a RD: T_WTR_L in its bank group, T_WTR_S in the other groups of the
+       rank, T_WTR_RANK in the other rank
+   * - RD
+     - a WR: T_RTW
+   * - ACT
+     - an ACT to the same rank: T_RRD_L in its bank group, T_RRD_S in the
+       others
+
+For example, a WR of rank 0 in slot 0 of cycle *n* lets the pick stage of
+cycle *n* take a RD of rank 1 while T_WTR_RANK is 10, and the RD issues in slot
+1 of *n* + 2, 10 tCK after the WR. Behind a WR in slot 1 the same RD is picked a
+cycle later and issues in slot 0 of *n* + 3, again 10 tCK after the WR. The
+comparisons are registered from ``cfg_i`` and leave out the previous set of a
+swap, since a wrong guess only costs a dropped pick. A pick that the issue
+stage refuses is dropped, and the entry becomes a candidate again two cycles
+later.
 
 Queue state, the bank table and ``timing_ok_i`` count the commands on ``cmd_o``
 up to the cycle before, so the stages cover the rest:
 
 * The candidate stage leaves out every entry of a bank that has a command on
-  ``cmd_o`` now or a pick in the issue stage, because its queue state does not
-  show that command yet. A rank-level command leaves out the whole rank.
+  ``cmd_o`` now, a pick in the issue stage or a burst chain, because its queue
+  state does not show their commands yet. A rank-level command leaves out the
+  whole rank.
 * The pick stage leaves out the banks that have a command on ``cmd_o`` in its
   own cycle (an idle precharge or a maintenance command decided in the cycle
-  before) and the banks of the picks in the issue stage, which are its own
-  picks of the cycle before.
+  before), the banks of the picks in the issue stage, which are its own picks
+  of the cycle before, and the bank of the burst chain.
 * The issue stage reads the picked entries as the queues hold them in its own
   cycle. No command of their banks can be on its way, so the entries are the
   same ones that the candidate stage saw.
 
-Two commands to one bank are thus at least four memory cycles (16 tCK) apart.
+Two commands to one bank that pass the pick are thus at least four memory
+cycles (16 tCK) apart. Only the bursts of a chain come closer.
 
-A command is on ``cmd_o`` one cycle later than with a two-cycle stage two, and a
-command that waits for a limit issues one cycle after the limit allows,
-because the pick stage sees the permission a cycle early. Neither costs
-throughput. Every cycle still picks one column command and one ACT or PRE, and
-back-to-back column commands to different bank groups are not delayed, because
-the limit between them is first counted by the issue stage.
+A command is on ``cmd_o`` one cycle later than with a two-cycle stage two. A
+command that waits for a limit issues in the first slot that the limit allows,
+because the pick stage sees the permission for the cycle in which its pick
+issues. For example, an ACT in slot 0 is on ``cmd_o`` in cycle 10. The queue
+sets the hit bits of the bank's entries at the end of cycle 10, stage one
+registers a row hit as the bank's winner at the end of cycle 11, and the
+candidate stage registers it at the end of cycle 12. With T_RCD = 36 the first
+RD may issue in slot 0 of cycle 19, and ``timing_ahead_i`` first permits it in
+cycle 17. The pick stage picks it then, the issue stage finds it permitted for
+slot 0 of cycle 19, and the RD is on ``cmd_o`` in slot 0 of cycle 19.
 
-For example, an ACT in slot 0 is on ``cmd_o`` in cycle 10. The queue sets the
-hit bits of the bank's entries at the end of cycle 10, stage one registers a
-row hit as the bank's winner at the end of cycle 11, and the candidate stage
-registers it at the end of cycle 12. With T_RCD = 36 the first RD may issue in
-slot 0 of cycle 19, and ``timing_ok_i`` first permits it in cycle 18. The pick
-stage picks it then, the issue stage finds it permitted for both slots of
-cycle 20, and the RD is on ``cmd_o`` in slot 0 of cycle 20.
+``lmb_timing`` drives ``ok_ahead_o`` from ``ok_o`` so far, which permits a
+cycle too early for the pick stage. With it, a command that waits for a limit
+issues one memory cycle after the limit allows, as before this port existed.
+No limit is broken, because the issue stage checks ``timing_ok_i``.
+
+Burst chain
+-----------
+
+A column pick that is not its entry's last burst stays in the issue stage as a
+burst chain. The chain keeps a copy of the entry with the halves issued so far,
+because the queue takes the halves from ``s2q_o`` a cycle after the burst is on
+``cmd_o``. In every later cycle the issue stage checks the entry's next burst
+against ``timing_ok_i`` like a pick and issues it in the first slot that is
+permitted, without a new pass through the candidate and pick stages. At the
+reset timing the bursts of a 256-byte read are 12 tCK apart (T_CCD_L of 11,
+rounded to the slots) and those of a 256-byte write 44 tCK apart (T_CCD_L_WR).
+
+The chain goes first when its burst is permitted, and a pick in the issue stage
+beside it is dropped. While the chain waits for its spacing, the pick stage
+keeps picking other banks, and those picks may use the column slot. Behind a
+RD of the chain, a RD to another bank group is permitted 8 tCK later, so the
+two streams share the data bus without a gap. The chain's bank gets no ACT,
+PRE or idle precharge while the chain runs.
+
+Only one chain runs at a time. A pick that issues beside a running chain issues
+one burst and is dropped, and its entry passes the pick again for the next
+burst. The chain ends with the entry's last burst. It stops earlier, and its
+entry is served through the pick again, when the traffic enable falls, a rank
+or bank hold of maintenance or the yield reaches its bank, the scrub hold
+reaches a scrub read, or a write slot loses its ready level. Every burst of a
+chain is still checked against ``timing_ok_i``, the bypass rules and the
+assertions of ``lmb_sched_check``, and the queue takes it from ``s2q_o`` like
+any other burst.
+
+The next request to the same bank cannot follow at the same spacing. Stage one
+of the queue registers the bank's next winner from the state after the
+previous entry is removed, and the new winner then passes the candidate, pick
+and issue stages, so separate row hits to one bank are 20 tCK apart.
 
 A request of up to 256 bytes is one entry. It issues one burst per 64-byte
 half that it touches, lowest half first: BL16 when both sectors of the half
@@ -337,16 +421,18 @@ Limitations
   its self-refresh entry can take a thousand cycles or more.
 * At most one ACT or PRE is issued per cycle, even when both slots are free.
 * The auto-precharge decision looks only at queued entries of the same class.
-* The pick stage works on permissions one cycle early. A pick that the issue
-  stage refuses, for example an ACT that T_FAW holds back, leaves its command
-  slot empty, and the pick stage of that cycle has already kept a second
-  column or a second ACT of the rank out behind it.
-* A command that waits for a limit issues one memory cycle after the limit
-  allows it.
-* Two commands to one bank are at least four memory cycles apart. With a
-  same-bank limit programmed below 16 tCK, back-to-back bursts of a multi-burst
-  request lose up to one cycle, and at the reset timing (T_CCD_L of 11 tCK) a
-  stream of row hits to a single bank fills at most half of the data bus.
+* The permissions of the pick stage count neither the commands on ``cmd_o``
+  nor those of the issue stage. A pick that the issue stage refuses, for
+  example an ACT that T_FAW holds back, leaves its command slot empty, and the
+  pick stage of that cycle has already kept a second column or a second ACT of
+  the rank out behind it.
+* As long as ``lmb_timing`` drives ``ok_ahead_o`` from ``ok_o``, a command that
+  waits for a limit issues one memory cycle after the limit allows it.
+* Separate requests to one bank are at least five memory cycles (20 tCK)
+  apart, because stage one of the queue picks the bank's next winner only
+  after the previous entry has been removed. Only one burst chain runs at a
+  time, and a pick that issues beside it waits for the pick again for each
+  burst.
 * An idle precharge is decided from idle counters that count the commands on
   ``cmd_o``, and issues two cycles after the bank has reached ``PAGE_POLICY``
   idle cycles at the earliest.
@@ -358,7 +444,8 @@ Verification
 together, starting every test with the rank setup (``setup_i`` high until
 ``setup_done``), with either ``lmb_timing`` or a Python timing model that drives
 ``timing_ok_i`` from the command history by the same contract (the model
-knows self-refresh and T_XS, and leaves power-down out). Python stand-ins push
+knows self-refresh and T_XS, and leaves power-down out). The model drives
+``timing_ahead_i`` by its contract as well, from the same commands. Python stand-ins push
 reads and write slots and drive the slot levels. A refresh model counts the
 due points of every rank as the interface specification states them, with
 the stagger and the self-refresh rules, and fails the test when a debt passes
@@ -437,6 +524,25 @@ nodes can run on different workers.
      - The read queue of sub-channel 0 is full of rank 0 reads, and a read
        of rank 1 waits at the push port when rank 1 is retired. The read is
        queued and issues before the rank's SRE
+   * - ``test_burst_chain``
+     - Eight 256-byte reads and then six 256-byte writes to one bank and row,
+       closed page: every burst after the first of a request issues in the
+       first slot that the timing model permits after the burst before it,
+       12 tCK later for reads and 44 tCK for writes (T_CCD_L and T_CCD_L_WR
+       rounded to the slots)
+   * - ``test_turnaround_other_rank``
+     - Open page, water marks 2 and 10, the banks of both ranks opened first.
+       Twelve writes of rank 0 and eight row hits of rank 1 are queued with
+       traffic disabled, the drain runs first, and the first RD issues
+       T_WTR_RANK (10 tCK) after the last WR, in the first slot the timing
+       model permits
+   * - ``test_limit_bound_first_slot``
+     - Open page. Four single reads to closed banks each issue their RD in the
+       first slot T_RCD allows after their own ACT, and after a drain of rank
+       0 writes the first RD of rank 0 issues in the first slot T_WTR_S
+       allows, both by the timing model. With ``lmb_timing`` this node is
+       marked as an expected failure (strict) while ``ok_ahead_o`` follows
+       ``ok_o``
    * - ``test_random_mix_*``
      - Random reads and writes of every size to 40 blocks, waits in both
        directions, urgent slots, starvation pulses, timeouts and priorities,

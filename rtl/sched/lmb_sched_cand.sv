@@ -36,6 +36,7 @@ module lmb_sched_cand
     // Registered results, one per entry unless named per bank
     output logic     [      QDEPTH-1:0]                 write_o,
     output logic     [BANKS_PER_SC-1:0]                 bank_write_o,
+    output logic                                        serve_write_o,   // for the burst chain
     output logic     [      QDEPTH-1:0]                 col_cand_o,
     output logic     [      QDEPTH-1:0]                 row_cand_o,
     output logic     [      QDEPTH-1:0]                 scrub_o,
@@ -82,6 +83,7 @@ module lmb_sched_cand
   // attribute stops synthesis from merging the copies again.
   logic [QDEPTH-1:0] mode_q, cand_write_q;
   logic [BANKS_PER_SC-1:0] bank_mode_q, bank_write_q;
+  logic serve_mode_q, serve_write_q;
 
   for (genvar i = 0; i < QDEPTH; i++) begin : g_mode
     (* keep *)
@@ -106,6 +108,17 @@ module lmb_sched_cand
         bank_mode_q[b]  <= use_write;
         bank_write_q[b] <= bank_mode_q[b];
       end
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      serve_mode_q  <= 1'b0;
+      serve_write_q <= 1'b0;
+    end else begin
+      serve_mode_q  <= use_write;
+      serve_write_q <= serve_mode_q;
     end
   end
 
@@ -178,21 +191,24 @@ module lmb_sched_cand
     end
   end
 
-  assign write_o      = cand_write_q;
-  assign bank_write_o = bank_write_q;
-  assign col_cand_o   = col_cand_q;
-  assign row_cand_o   = row_cand_q;
-  assign scrub_o      = cand_scrub_q;
-  assign open_o       = cand_open_q;
-  assign read_bank_o  = read_bank_q;
-  assign write_bank_o = write_bank_q;
-  assign beaten_o     = beaten_q;
+  assign write_o       = cand_write_q;
+  assign bank_write_o  = bank_write_q;
+  assign serve_write_o = serve_write_q;
+  assign col_cand_o    = col_cand_q;
+  assign row_cand_o    = row_cand_q;
+  assign scrub_o       = cand_scrub_q;
+  assign open_o        = cand_open_q;
+  assign read_bank_o   = read_bank_q;
+  assign write_bank_o  = write_bank_q;
+  assign beaten_o      = beaten_q;
 
   `LMB_ASSERT(a_candidate_one_kind, (col_cand & row_cand) == '0, clk_i, rst_ni)
-  `LMB_ASSERT(
-      a_mode_copies_equal,
-      (cand_write_q == '0 || cand_write_q == '1) && (bank_write_q == {BANKS_PER_SC{cand_write_q[0]}}),
-      clk_i, rst_ni)
+  logic copies_equal;
+
+  assign copies_equal = (cand_write_q == '0 || cand_write_q == '1) &&
+      (bank_write_q == {BANKS_PER_SC{cand_write_q[0]}}) && (serve_write_q == cand_write_q[0]);
+
+  `LMB_ASSERT(a_mode_copies_equal, copies_equal, clk_i, rst_ni)
   `LMB_COVER(c_drain, drain_q, clk_i, rst_ni)
 
 endmodule

@@ -15,6 +15,7 @@ module lmb_sched_issue
     input  logic                                               traffic_en_i,
     input  logic                                               setup_i,
     input  logic                                               page_closed_i,
+    input  logic                                               serve_write_i,  // class served
     // Read side of the queues and the write side with the slot levels filled in
     /* verilator lint_off UNUSEDSIGNAL */
     input  q_side_t                                            reads_i,
@@ -187,15 +188,18 @@ module lmb_sched_issue
     else scrub_hold_q <= scrub_hold_i;
   end
 
-  // A chain stops when a hold, the yield or the scrub hold reaches its bank, or its slot
-  // loses the ready level. The entry is then served through the pick again.
+  // A chain stops when a hold, the yield or the scrub hold reaches its bank, its slot loses
+  // the ready level, or the other class is served. The entry is then served through the pick
+  // again. A chain kept across a change of class could wait for good, for example a WR
+  // behind a stream of RD that T_RTW holds off, and would keep its bank from both classes.
   logic chain_ready, chain_more, chain_stop, chain_go, pick_valid, col_valid, row_valid;
 
   assign chain_ready = chain_write_q ? slot_ready_i[chain_index_q] : 1'b1;
   assign chain_more  = chain_write_q ? writes_i.more_hits[chain_index_q] :
                                        reads_i.more_hits[chain_index_q];
-  assign chain_stop  = !traffic_en_i || !chain_ready || bank_held_i[chain_bank] ||
-      yield_q[chain_entry_q.rank] || (scrub_hold_q && !chain_write_q && chain_entry_q.scrub);
+  assign chain_stop  = !traffic_en_i || !chain_ready || (serve_write_i != chain_write_q) ||
+      bank_held_i[chain_bank] || yield_q[chain_entry_q.rank] ||
+      (scrub_hold_q && !chain_write_q && chain_entry_q.scrub);
   assign chain_go = chain_q && !chain_stop && (chain_ok != '0);
   assign pick_valid  = pend_col_any && pick_ready && (pick_ok != '0) &&
                        !(scrub_hold_q && !pick_write && pick_entry.scrub);

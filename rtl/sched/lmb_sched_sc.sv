@@ -115,6 +115,10 @@ module lmb_sched_sc
     for (int i = 0; i < QDEPTH; i++) writes.entry[i].mask = slot_mask_i[i];
   end
 
+  // Picks and burst chain of the issue stage
+  logic pick_valid, chain_valid, row_valid, row_open, grant, issue_busy;
+  logic [BANK_IDX_W-1:0] pick_bank, chain_bank, row_bank;
+
   // Bank table and idle precharge
   logic [BANKS_PER_SC-1:0] bank_open, bank_open_next, idle_allowed;
   logic [BANKS_PER_SC-1:0][ROW_W-1:0] bank_row, bank_row_next;
@@ -124,6 +128,7 @@ module lmb_sched_sc
   always_comb begin
     for (int b = 0; b < BANKS_PER_SC; b++) begin
       idle_allowed[b] = traffic_en_i && !now.bank[b] && !maint_i.rank_hold[b/RANK_BANKS] &&
+                        !(chain_valid && chain_bank == BANK_IDX_W'(b)) &&
                         (timing_ok_i[0].pre[b] || timing_ok_i[1].pre[b]);
     end
   end
@@ -150,11 +155,10 @@ module lmb_sched_sc
   // Stages
   logic [QDEPTH-1:0] cand_write, col_cand, row_cand, cand_scrub, cand_open;
   logic [BANKS_PER_SC-1:0] bank_write;
+  logic serve_write;
   logic [QDEPTH-1:0][BANK_IDX_W-1:0] read_bank, write_bank;
   logic [QDEPTH-1:0][QDEPTH-1:0] beaten;
   logic [QDEPTH-1:0] pick_col_rd, pick_col_wr, pick_row_rd, pick_row_wr;
-  logic pick_valid, chain_valid, row_valid, row_open, grant, issue_busy;
-  logic [BANK_IDX_W-1:0] pick_bank, chain_bank, row_bank;
   logic [NUM_RANKS-1:0] yield_rank;
 
   lmb_sched_cand u_cand (
@@ -175,6 +179,7 @@ module lmb_sched_sc
       .row_bank_i    (row_bank),
       .write_o       (cand_write),
       .bank_write_o  (bank_write),
+      .serve_write_o (serve_write),
       .col_cand_o    (col_cand),
       .row_cand_o    (row_cand),
       .scrub_o       (cand_scrub),
@@ -224,6 +229,7 @@ module lmb_sched_sc
       .traffic_en_i (traffic_en_i),
       .setup_i      (setup_i),
       .page_closed_i(cfg_i.page_policy == PAGE_CLOSED),
+      .serve_write_i(serve_write),
       .reads_i      (q2s_i.rd),
       .writes_i     (writes),
       .slot_ready_i (slot_ready_i),
@@ -341,10 +347,11 @@ module lmb_sched_sc
       .grant_i    (grant)
   );
 
-  `LMB_ASSERT(
-      a_column_on_cmd,
-      !dec_q.col_valid || cmd_q[0].cmd inside {CMD_RD, CMD_WR} || cmd_q[1].cmd inside {CMD_RD, CMD_WR},
-      clk_i, rst_ni)
+  logic column_on_cmd;
+
+  assign column_on_cmd = cmd_q[0].cmd inside {CMD_RD, CMD_WR} || cmd_q[1].cmd inside {CMD_RD, CMD_WR};
+
+  `LMB_ASSERT(a_column_on_cmd, !dec_q.col_valid || column_on_cmd, clk_i, rst_ni)
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_check
     `LMB_ASSERT(a_settle_range, settle_q[r] <= SETTLE_W'(SETTLE), clk_i, rst_ni)
   end
