@@ -237,13 +237,20 @@ a later change to the pipeline could break them.
        one bank at a 32 KB stride and on the latency of multi-burst reads
        (P3).
      - performance
-     - Accepted for the targets, and the scheduler document states the
-       limit. If hot banks matter, the issue stage can keep a column pick
-       that is not its entry's last burst and issue the next burst from it
-       once T_CCD_L allows, with the done bit bypassed, which gives 12 tCK
-       again.
-     - No test measures a single-bank stream. A sched unit test of 256-byte
-       reads to one bank that asserts the burst spacing would cover it.
+     - Fixed. A column pick that is not its entry's last burst stays in the
+       issue stage as a burst chain, which keeps a copy of the entry's issued
+       halves and issues the next burst in the first slot that
+       ``timing_ok_i`` permits, 12 tCK after the one before for reads and
+       44 tCK (T_CCD_L_WR) for writes at the reset timing. The chain goes
+       first when permitted, picks of other banks use the column slot while
+       it waits, and it ends at a hold, the yield, the scrub hold, a slot that
+       loses its ready level or a change of the class served (scheduler
+       document, Burst chain). Separate row hits to one bank stay 20 tCK
+       apart, because stage one of the queue registers the next winner only
+       after the entry is removed.
+     - sched unit ``test_burst_chain`` (every burst of a request in the first
+       slot the timing model permits, with both timing sources), assertions
+       of ``lmb_sched_check`` and of the queues
    * - P3. ``test_perf`` latency uses 64-byte reads only. The specification
        subtracts T_RCD + CL + 8 tCK as DRAM time, and the read return path
        sends a response only once all its sectors are in, so the three burst
@@ -265,11 +272,13 @@ a later change to the pipeline could break them.
        only columns and ACTs to the bank group of the one on ``cmd_o``, while
        the RTL also compares T_CCD_S, T_RTR_RANK, T_WTW_RANK and T_RRD_S.
      - performance (2 tCK at such a turnaround), document mismatch
-     - Open. Compare T_WTR_RANK, T_WTR_S, T_WTR_L and T_RTW with the gap as
-       the other limits are compared, instead of refusing every change of
-       direction, and describe the filter as built.
-     - none. A sched unit test in which a drain ends on one rank while reads
-       of the other rank wait would show the RD 10 tCK after the WR.
+     - Fixed. Behind a column on ``cmd_o`` the pick stage compares
+       T_WTR_RANK, T_WTR_S and T_WTR_L (behind a WR) and T_RTW (behind a RD)
+       with the gap to the later slot of the cycle after next, as it does
+       T_CCD_S, T_CCD_L, T_RTR_RANK and T_WTW_RANK, and the scheduler
+       document lists every limit it compares.
+     - sched unit ``test_turnaround_other_rank`` (the first RD after a drain
+       10 tCK after the last WR, in the first slot the timing model permits)
    * - P5. The last WR of a drain to rank 0 is in slot 0 of cycle *n*, and
        only reads of rank 0 wait. T_WTR_S (48 tCK) allows the first RD in
        slot 0 of *n* + 12. The pick stage sees that permission in *n* + 11,
@@ -295,9 +304,13 @@ a later change to the pipeline could break them.
        ``cand_bank_q``, while the RTL keeps ``read_bank_q`` and
        ``write_bank_q`` for every entry of both classes.
      - latent, document
-     - Open. Read a copy that exists for every bank, or assert that the two
-       sizes are equal, and correct the register table.
-     - none
+     - Fixed. The pick stage reads a mode copy registered per bank
+       (``bank_write_q``), the write slot vectors are indexed by entry under an
+       elaboration check that the queue depth equals the number of write
+       slots, and ``a_mode_copies_equal`` checks that every copy agrees. The
+       register table of the scheduler document lists the registers as built.
+     - elaboration of ``lmb_sched_sc``, ``a_mode_copies_equal`` in every sched
+       unit and top-level test
    * - P7. A pick to rank 0 is made in cycle *n* while ``lmb_refresh`` offers
        a REFab for rank 0 from *n* on. The yield is set in *n* + 1, the issue
        stage refuses the pick on ``yield_q``, and the grant comes in *n* + 1,

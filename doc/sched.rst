@@ -228,16 +228,22 @@ rounded to the slots) and those of a 256-byte write 44 tCK apart (T_CCD_L_WR).
 The chain goes first when its burst is permitted, and a pick in the issue stage
 beside it is dropped. While the chain waits for its spacing, the pick stage
 keeps picking other banks, and those picks may use the column slot. Behind a
-RD of the chain, a RD to another bank group is permitted 8 tCK later, so the
-two streams share the data bus without a gap. The chain's bank gets no ACT,
-PRE or idle precharge while the chain runs.
+RD of the chain, a RD to another bank group is permitted 8 tCK later and the
+chain's next RD 8 tCK after that, so the two can alternate on the data bus. A
+chain that held the column slot for its whole length would leave the bus idle
+for 4 tCK between reads and, behind T_CCD_L_WR, for 36 tCK between writes. The
+chain's bank gets no ACT, PRE or idle precharge while the chain runs, and the
+idle precharge offers another bank instead.
 
 Only one chain runs at a time. A pick that issues beside a running chain issues
 one burst and is dropped, and its entry passes the pick again for the next
 burst. The chain ends with the entry's last burst. It stops earlier, and its
 entry is served through the pick again, when the traffic enable falls, a rank
 or bank hold of maintenance or the yield reaches its bank, the scrub hold
-reaches a scrub read, or a write slot loses its ready level. Every burst of a
+reaches a scrub read, a write slot loses its ready level, or the mode stage
+turns to the other class. The last rule keeps a chain from waiting for good,
+for example a WR behind a stream of RD that T_RTW holds off, while its bank is
+kept from both classes. Every burst of a
 chain is still checked against ``timing_ok_i``, the bypass rules and the
 assertions of ``lmb_sched_check``, and the queue takes it from ``s2q_o`` like
 any other burst.
@@ -443,10 +449,9 @@ Verification
 ``dv/unit/sched`` runs ``lmb_queues``, ``lmb_sched`` and ``lmb_refresh``
 together, starting every test with the rank setup (``setup_i`` high until
 ``setup_done``), with either ``lmb_timing`` or a Python timing model that drives
-``timing_ok_i`` from the command history by the same contract (the model
-knows self-refresh and T_XS, and leaves power-down out). The model drives
-``timing_ahead_i`` by its contract as well, from the same commands. Python stand-ins push
-reads and write slots and drive the slot levels. A refresh model counts the
+``timing_ok_i`` and ``timing_ahead_i`` from the command history by the same
+contracts (the model knows self-refresh and T_XS, and leaves power-down out).
+Python stand-ins push reads and write slots and drive the slot levels. A refresh model counts the
 due points of every rank as the interface specification states them, with
 the stagger and the self-refresh rules, and fails the test when a debt passes
 ``POSTPONE + 1`` or a REFab takes it below ``-PULLIN``. A DDR5 checker
@@ -578,12 +583,52 @@ the ``dv/unit/sched`` tests of ``make test``.
      - 90.4%
      - not counted
 
-The Python timing model and ``lmb_timing`` gave the same figures. A rank held
+The table gives the figures with ``lmb_timing``. With the Python timing model,
+whose look-ahead permissions are for the cycle after next, the three rows gave
+94.2% and 93.9%, 94.3% and 94.6%, and 91.4% and 89.6%. A rank held
 for refresh at its limit behind row hits got its REFab at most 14 cycles
-later. Under same-bank refresh behind row hits, rank 0 got 44 REFsb and the
+later (15 with the model). Under same-bank refresh behind row hits, rank 0 got 44 REFsb and the
 other bank index 22 reads while one index was held. A retired rank that was
 returned to service got its exit REFab 169 cycles after the SRX, and a scrub
 read queued ahead of 16 host reads issued 2 cycles after the last of them.
+
+The single-bank and limit-bound tests gave the spacings below, in tCK from the
+earlier command.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Spacing
+     - Python timing model
+     - ``lmb_timing``
+   * - RD bursts of one 256-byte read (slot-rounded T_CCD_L is 12)
+     - 12
+     - 12
+   * - WR bursts of one 256-byte write (T_CCD_L_WR is 44)
+     - 44
+     - 44
+   * - Last RD of a 256-byte read to the first RD of the next, same bank
+     - 20
+     - 20
+   * - Last WR of a 256-byte write to the first WR of the next, same bank
+     - 44
+     - 44 or 48
+   * - RD of the other rank after the last WR of a drain (T_WTR_RANK is 10)
+     - 10
+     - 10
+   * - RD after its own ACT (T_RCD is 36)
+     - 36
+     - not met, see below
+   * - First RD after the last WR of a drain to its rank (T_WTR_S is 48)
+     - 48
+     - not met, see below
+
+A stream of 256-byte reads to one bank therefore fills 58.7% of the data bus,
+against 66.7% that T_CCD_L allows with the slots. With ``lmb_timing``,
+``test_limit_bound_first_slot`` is an expected failure while ``ok_ahead_o``
+follows ``ok_o``, and the WR that starts the next request to the bank is picked
+on a permission one cycle early, so it can come 48 tCK after the last one.
 
 These runs use the reset timing set, write slots that are ready as soon as
 they are queued, and no same-block hazards, so they measure the scheduler
