@@ -249,8 +249,10 @@ a later change to the pipeline could break them.
        apart, because stage one of the queue registers the next winner only
        after the entry is removed.
      - sched unit ``test_burst_chain`` (every burst of a request in the first
-       slot the timing model permits, with both timing sources), assertions
-       of ``lmb_sched_check`` and of the queues
+       slot the timing model permits, with both timing sources) and
+       ``test_chain_class_change`` (a read to the bank of a waiting write
+       chain issues within 60 cycles), assertions of ``lmb_sched_check`` and
+       of the queues
    * - P3. ``test_perf`` latency uses 64-byte reads only. The specification
        subtracts T_RCD + CL + 8 tCK as DRAM time, and the read return path
        sends a response only once all its sectors are in, so the three burst

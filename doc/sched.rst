@@ -535,6 +535,11 @@ nodes can run on different workers.
        first slot that the timing model permits after the burst before it,
        12 tCK later for reads and 44 tCK for writes (T_CCD_L and T_CCD_L_WR
        rounded to the slots)
+   * - ``test_chain_class_change``
+     - Open page. A 256-byte write of rank 0 starts its bursts while no read
+       waits, then 400 row hits of rank 1 arrive with an overdue row hit to
+       the write's bank among them, which issues within 60 cycles of being
+       queued
    * - ``test_turnaround_other_rank``
      - Open page, water marks 2 and 10, the banks of both ranks opened first.
        Twelve writes of rank 0 and eight row hits of rank 1 are queued with

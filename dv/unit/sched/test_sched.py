@@ -610,6 +610,34 @@ async def test_limit_bound_first_slot(dut):
            f"first RD {rd_tck - wr_tck} tCK after the last WR of a drain to its rank")
 
 
+@cocotb.test()
+async def test_chain_class_change(dut):
+    """Open page. A 256-byte write to a bank of rank 0 starts its bursts while no read waits.
+    Then 400 row hits of rank 1 arrive, and among them an overdue row hit to the write's bank,
+    which must issue within 60 cycles of being queued: the burst chain of the write ends when
+    reads are served, so it cannot keep the bank from them."""
+    b = bench(dut, seed=SEEDS["chain_class"], page="open", refresh=False)
+    rows = {(rank, bg, ba): 0x200 + 16 * rank + 4 * bg + ba
+            for rank in range(2) for bg in range(4) for ba in range(4)}
+    for (rank, bg, ba), row in rows.items():
+        b.rd_todo[0].append(Read(0, rank, bg, ba, row, 0, 0, 1))
+    await b.start()
+    await b.run_until_done(2000)
+    write = Write(0, 0, 0, 0, rows[(0, 0, 0)], 5, 0xFF)
+    b.wr_todo[0].append(write)
+    while not any(c["name"] == "WR" for _, _, c in b.cmd_log[0]):
+        await FallingEdge(dut.clk_i)
+        assert b.cycle < 3000, "the write never started"
+    late = Read(0, 0, 0, 0, rows[(0, 0, 0)], 3, 0, 1, timeout=1)
+    stream = [Read(0, 1, 1 + i % 3, (i // 3) % 4, rows[(1, 1 + i % 3, (i // 3) % 4)], 1 + i % 12,
+                   0, 1) for i in range(400)]
+    b.rd_todo[0].extend(stream[:8] + [late] + stream[8:])
+    await b.run_until_done(8000)
+    wait = late.done_cycle - late.push_cycle
+    assert wait < 60, f"read to the bank of the write issued {wait} cycles after it was queued"
+    report("read to the bank of a waiting write chain", f"issued {wait} cycles after it was queued")
+
+
 async def random_mix(dut, seed, page, limits=None):
     b = bench(dut, seed=seed, page=page, wm=(4, 12), limits=limits)
     rng = b.rng
