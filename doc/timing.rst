@@ -11,6 +11,12 @@ the current cycle, and make up ``ok_o``, one permission vector per command slot.
 issue in that slot of cycle *t* + 1, counting every command on ``cmd_i`` up to
 cycle *t* - 1. The scheduler covers the commands of cycle *t* itself.
 
+A second set, ``ok_ahead_o``, is formed in the same way one cycle further
+ahead. Its value during cycle *t* says what may issue in cycle *t* + 2 and
+counts the same commands as ``ok_o``. The scheduler's pick stage reads it,
+because its picks issue two cycles after it reads them (see `Look-ahead
+permissions`_).
+
 Because we store ages rather than time left, a limit is compared every cycle
 with the age of every command it runs from. A new limit therefore applies at
 once to commands that issued before it was set, as the reconfiguration
@@ -44,6 +50,10 @@ Ports
    * - ``ok_o[sc][slot]``
      - out
      - Permissions for the slot of the cycle after next (``timing_ok_t``)
+   * - ``ok_ahead_o[sc][slot]``
+     - out
+     - Permissions one cycle further ahead than ``ok_o``, counting the same
+       commands (``timing_ok_t``)
 
 Each field of ``timing_ok_t`` is indexed by bank (``rank * 32 + bg * 4 + ba``),
 by rank, or for ``ref_sb`` by ``rank * 4 + ba``.
@@ -109,30 +119,76 @@ an ACT starts a new row. The T_FAW flags are those of the third and fourth
 newest ACT of cycle *n* + 1, and the permission stage takes the third when an
 ACT of cycle *n* + 1 pushes the fourth out of the window.
 
+Look-ahead permissions
+----------------------
+
+``ok_ahead_o`` has its own flag and permission stages, built like those of
+``ok_o`` but with every age taken one memory cycle later. In cycle *n* the flag
+stage compares each counter as it will stand in cycle *n* + 1 if no command
+comes, which is the counter plus 2, saturated. The counter update forms that
+sum already. The event then lies ``2g + 4 + 2i`` tCK before slot *i* of cycle
+*n* + 4, so the flag is *b* <= *g* + 2 for slot 1 and *b* < *g* + 2 for slot 0.
+A counter whose command is in cycle *n* uses *b* < 8 + *i* - *e*. In cycle
+*n* + 1 the permission stage corrects for the commands of that cycle with
+*b* < 6 + *i* - *e*, applies the same rules and AND trees as for ``ok_o``, and
+registers the result, which is on ``ok_ahead_o`` in cycle *n* + 2 for an
+issue in cycle *n* + 4. Every limit thus has a second comparator per counter,
+and every flag register and AND tree is doubled. The bank state, power state
+and open calibration that both sets read are the same registers.
+
+In the example of `Flags`_, the ACT in slot 1 of cycle 10 makes the bank's
+ACT counter 15 in cycle 15. Its look-ahead flag (17 <= 15 + 2) is read in
+cycle 16, and ``ok_ahead_o`` permits the RD in slot 1 of cycle 19 during
+cycle 17, one cycle before ``ok_o`` does.
+
+When ``cmd_i`` carries no command in cycle *t*, ``ok_ahead_o`` during *t*
+equals ``ok_o`` during *t* + 1. A command usually takes permissions away, so
+the scheduler still checks every issue against ``ok_o``. On its own rank a
+command can also give new ones:
+
+* An ACT permits RD, WR and PRE to its bank, and PREab and PREsb, because RD
+  and WR of the old row no longer count.
+* A PRE of any kind or an auto-precharge permits ACT to the banks it closes
+  and the commands that need idle banks.
+* PDE permits PDX and SRE permits SRX. PDX and SRX permit every command of
+  the rank.
+* A ZQCal Latch permits MPC without T_ZQCAL.
+
+Both sets read the same bound registers in the same cycle, so the swap
+window and the T_RFC choice apply to ``ok_ahead_o`` exactly as to ``ok_o``.
+Its limits are, however, one cycle older than those of the ``ok_o`` value that
+it stands for. When a limit gets longer, it would permit for one cycle what
+that ``ok_o`` denies. We avoid this with a second copy of the rank bounds
+and the refresh mode: in the permission stage after the bounds change,
+``ok_ahead_o`` permits nothing. This is conservative, and it also denies
+every pick for one cycle when a limit gets shorter, for example when the
+swap window closes, or when the refresh mode changes. The limits change only
+at a reconfiguration, so the loss is one cycle of picks for each.
+
 Limits
 ------
 
-The bounds are formed in one register stage from ``cfg_i``. The set in force
-is ``timing`` alone, or while ``timing_window`` is high the larger of
-``timing`` and ``timing_prev`` field by field, so that a swap never shortens a
-limit for commands issued before it. A new value on ``cfg_i`` during cycle *t*
-reaches the flag stage in cycle *t* + 1 and ``ok_o`` during cycle *t* + 3, two
-cycles later than a command on ``cmd_i`` would be. The bits of the permission
-stage are registered from the bounds once more, so that both stages of one
-``ok_o`` value use the same limits. The reconfiguration sequencer keeps the
-window open for far longer than that.
+The bounds are formed in one register stage from ``cfg_i``. The set in force is
+``timing`` alone, or while ``timing_window`` is high the larger of ``timing``
+and ``timing_prev`` field by field, so that a swap never shortens a limit for
+commands issued before it. A new value on ``cfg_i`` during cycle *t* reaches
+the flag stage in cycle *t* + 1 and ``ok_o`` and ``ok_ahead_o`` during cycle
+*t* + 3, two cycles later than a command on ``cmd_i`` would be. The bits of the
+permission stage are registered from the bounds once more, so that both stages
+of one ``ok_o`` value use the same limits. The reconfiguration sequencer keeps
+the window open for far longer than that.
 
 The bound registers are placed in each sub-channel block (``lmb_timing_sc``),
-and the nine limits that a bank tracker reads (T_RCD, T_RP, T_RAS, T_RC,
-T_RTP, T_WR and the three auto-precharge sums) are registered once per rank
-and bank group, next to the four banks of that group. Each copy holds the
-bound and both sets of small-limit bits, so a register bit drives four banks
-rather than 64. The ranks read one more copy of every limit. Synthesis keeps
-the hierarchy and maps each module on its own, so a net that leaves a module
-is not buffered, and a single bound register drove its 64 banks through one
-small inverter (see `Synthesis`_). The copies have the same inputs, and Yosys
-would merge them (``opt_merge``), so they carry a ``keep`` attribute. They
-add 5,400 flip-flops to the unit, 2,880 per sub-channel in place of 180.
+and the nine limits that a bank tracker reads (T_RCD, T_RP, T_RAS, T_RC, T_RTP,
+T_WR and the three auto-precharge sums) are registered once per rank and bank
+group, next to the four banks of that group. Each copy holds the bound and the
+registered small-limit bits of both permission sets, so a register bit drives
+four banks rather than 64. The ranks read one more copy of every limit.
+Synthesis keeps the hierarchy and maps each module on its own, so a net that
+leaves a module is not buffered, and a single bound register drove its 64 banks
+through one small inverter (see `Synthesis`_). The copies have the same inputs,
+and Yosys would merge them (``opt_merge``), so they carry a ``keep`` attribute.
+The copies hold 3,456 flip-flops per sub-channel.
 
 This stage holds a compare, a multiplexer and an add (for the three sums of the
 auto-precharge rule in `Permissions`_) in series, more than the one wide operation per stage that the rest of the unit
@@ -254,6 +310,16 @@ Assertions
      - Rank counters ordered and saturating, one ACT per rank and cycle
    * - ``SelfRefreshBanksClosed``
      - No bank open in a rank in self-refresh
+   * - ``AheadMatchesNext``
+     - Without a command in cycle *t* and a bound change before it,
+       ``ok_ahead_o`` during *t* equals ``ok_o`` during *t* + 1
+   * - ``AheadNoLooser``
+     - Without a command in cycle *t*, ``ok_ahead_o`` during *t* permits
+       nothing that ``ok_o`` during *t* + 1 denies
+   * - ``AheadCoversNext``
+     - Without a bound change, ``ok_o`` during *t* + 1 permits nothing that
+       ``ok_ahead_o`` during *t* denied, on every rank without a command in
+       cycle *t*
 
 Verification
 ------------
@@ -266,6 +332,26 @@ both sub-channels, with the verdict of the DDR5 checker in
 the bounds hold in that cycle. The checker is written from the timing
 table and the rules above, and has tests of its own for every constraint at
 its limit and one tCK short.
+
+Each bit of ``ok_ahead_o`` is compared in the same way with the checker's
+verdict one cycle later, with the limits of ``ok_o``. In a cycle whose bounds
+(computed in the testbench from the rules in `Limits`_) differ from those of
+the next ``ok_o``, every bit must be 0. The testbench also compares the two
+outputs with each other every cycle. Without a command in between,
+``ok_ahead_o`` must equal the next ``ok_o``, or after a bound change be no
+looser. With commands, the next ``ok_o`` may permit more only where the list
+in `Look-ahead permissions`_ allows it, which is finer than the rank that
+``AheadCoversNext`` leaves out.
+
+The directed tests (``ahead_`` below) issue one command on a quiet stream and
+follow one permission bit. The first issue that ``ok_ahead_o`` permits must be
+the first that the checker permits, and it must be the command's tCK plus the
+limit, rounded up to even. ``ok_o`` must permit the same issue one cycle
+later. The last step of ``ahead_set_swap`` is the exception. There the
+window closes on ``cfg_i`` in cycle *w* while the RD waits on a limit that
+the new set meets by then, so the first issue is slot 0 of cycle *w* + 5,
+and ``ok_o`` permits an issue in cycle *w* + 4 during the same cycle, because
+of the one cycle without permissions after the change.
 
 .. list-table::
    :header-rows: 1
@@ -295,6 +381,21 @@ its limit and one tCK short.
    * - ``illegal_random``
      - Commands picked without regard to ``ok_o``, built without assertions,
        so the counters and bank state see violations
+   * - ``ahead_rd_after_act``
+     - RD after its ACT (T_RCD = 36)
+   * - ``ahead_rd_after_wr``
+     - RD after a WR to the same bank, to another bank group and to the other
+       rank (T_WTR_L = 64, T_WTR_S = 46, T_WTR_RANK = 30)
+   * - ``ahead_wr_after_rd``
+     - WR after a RD of another bank group (T_RTW = 30)
+   * - ``ahead_after_pdx``
+     - First ACT after PDX (T_XP = 17)
+   * - ``ahead_after_refab``
+     - First ACT after REFab (T_RFC1 = 650)
+   * - ``ahead_set_swap``
+     - A RD waiting on T_RCD while the set changes: a longer set arrives, a
+       shorter one arrives with the window open, the window closes, and the
+       window closes while the RD waits
    * - ``denied_command_flagged``
      - An ACT to an open bank, expected to stop the simulation on
        ``IssueSlot0Permitted``

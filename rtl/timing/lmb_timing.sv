@@ -1,6 +1,6 @@
 // Timing permissions for both sub-channels. The limits in force are turned into compare
 // bounds, which each sub-channel registers for its flag stage, so a limit change on cfg_i
-// reaches ok_o two cycles later than a command on cmd_i does.
+// reaches ok_o and ok_ahead_o two cycles later than a command on cmd_i does.
 module lmb_timing (
     input logic clk_i,
     // Assertions sample the reset in disable iff, which is not a synchronous use
@@ -43,16 +43,14 @@ module lmb_timing (
 
   for (genvar sc = 0; sc < NUM_SC; sc++) begin : g_sc
     lmb_timing_sc u_sc (
-        .clk_i   (clk_i),
-        .rst_ni  (rst_ni),
-        .bounds_i(bounds[sc]),
-        .ref_2x_i(ref_2x_i[sc]),
-        .cmd_i   (cmd_i[sc]),
-        .ok_o    (ok_o[sc])
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .bounds_i  (bounds[sc]),
+        .ref_2x_i  (ref_2x_i[sc]),
+        .cmd_i     (cmd_i[sc]),
+        .ok_o      (ok_o[sc]),
+        .ok_ahead_o(ok_ahead_o[sc])
     );
   end
-
-  // Look-ahead permissions, for now the same as ok_o
-  assign ok_ahead_o = ok_o;
 
 endmodule

@@ -8,19 +8,19 @@ module lmb_timing_bank
     // Each level uses only the limits of its own scope
     /* verilator lint_off UNUSEDSIGNAL */
     input bounds_t bounds_i,
-    input closes_t flag_close_i,
-    input closes_t ok_close_i,
+    input view_closes_t flag_close_i,
+    input view_closes_t ok_close_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input slots_t act_i,
     input slots_t rd_i,
     input slots_t wr_i,
     input slots_t pre_i,
     input slots_t ap_i,
-    output slots_t act_ok_o,
-    output slots_t idle_ok_o,
-    output slots_t col_ok_o,
-    output slots_t pre_ok_o,
-    output slots_t drain_ok_o,
+    output view_slots_t act_ok_o,
+    output view_slots_t idle_ok_o,
+    output view_slots_t col_ok_o,
+    output view_slots_t pre_ok_o,
+    output view_slots_t drain_ok_o,
     output logic open_o
 );
 
@@ -63,25 +63,33 @@ module lmb_timing_bank
   // An ACT starts a new row, so older RD and WR no longer count
   assign activated = |act_i;
 
-  // Flags for the cycle after next, one compare each
-  slots_t rcd_d, ras_d, rc_d, ras_rp_d, rp_d, rtp_d, rtp_rp_d, wr_lim_d, wr_rp_d;
-  slots_t rcd_q, ras_q, rc_q, ras_rp_q, rp_q, rtp_q, rtp_rp_q, wr_lim_q, wr_rp_q;
+  // Flags for the cycle after next and the one after, one compare each
+  view_slots_t rcd_d, ras_d, rc_d, ras_rp_d, rp_d, rtp_d, rtp_rp_d, wr_lim_d, wr_rp_d;
+  view_slots_t rcd_q, ras_q, rc_q, ras_rp_q, rp_q, rtp_q, rtp_rp_q, wr_lim_q, wr_rp_q;
 
   always_comb begin
-    rcd_d = flag_of(act_q, act_i, bounds_i[LIM_RCD], flag_close_i[LIM_RCD]);
-    ras_d = flag_of(act_q, act_i, bounds_i[LIM_RAS], flag_close_i[LIM_RAS]);
-    rc_d = flag_of(act_q, act_i, bounds_i[LIM_RC], flag_close_i[LIM_RC]);
-    ras_rp_d = flag_of(act_q, act_i, bounds_i[LIM_RAS_RP], flag_close_i[LIM_RAS_RP]);
-    rp_d = flag_of(pre_q, pre_i, bounds_i[LIM_RP], flag_close_i[LIM_RP]);
-    rtp_d = flag_of(rd_q, rd_i, bounds_i[LIM_RTP], flag_close_i[LIM_RTP]);
-    rtp_rp_d = flag_of(rd_q, rd_i, bounds_i[LIM_RTP_RP], flag_close_i[LIM_RTP_RP]);
-    wr_lim_d = flag_of(wr_q, wr_i, bounds_i[LIM_WR], flag_close_i[LIM_WR]);
-    wr_rp_d = flag_of(wr_q, wr_i, bounds_i[LIM_WR_RP], flag_close_i[LIM_WR_RP]);
-    if (activated) begin
-      rtp_d = '1;
-      rtp_rp_d = '1;
-      wr_lim_d = '1;
-      wr_rp_d = '1;
+    for (int view = 0; view < NUM_VIEWS; view++) begin
+      age_t act_age, pre_age, rd_age, wr_age;
+      act_age = view_age(act_q, view);
+      pre_age = view_age(pre_q, view);
+      rd_age = view_age(rd_q, view);
+      wr_age = view_age(wr_q, view);
+      rcd_d[view] = flag_of(act_age, act_i, bounds_i[LIM_RCD], flag_close_i[view][LIM_RCD]);
+      ras_d[view] = flag_of(act_age, act_i, bounds_i[LIM_RAS], flag_close_i[view][LIM_RAS]);
+      rc_d[view] = flag_of(act_age, act_i, bounds_i[LIM_RC], flag_close_i[view][LIM_RC]);
+      ras_rp_d[view] =
+          flag_of(act_age, act_i, bounds_i[LIM_RAS_RP], flag_close_i[view][LIM_RAS_RP]);
+      rp_d[view] = flag_of(pre_age, pre_i, bounds_i[LIM_RP], flag_close_i[view][LIM_RP]);
+      rtp_d[view] = flag_of(rd_age, rd_i, bounds_i[LIM_RTP], flag_close_i[view][LIM_RTP]);
+      rtp_rp_d[view] = flag_of(rd_age, rd_i, bounds_i[LIM_RTP_RP], flag_close_i[view][LIM_RTP_RP]);
+      wr_lim_d[view] = flag_of(wr_age, wr_i, bounds_i[LIM_WR], flag_close_i[view][LIM_WR]);
+      wr_rp_d[view] = flag_of(wr_age, wr_i, bounds_i[LIM_WR_RP], flag_close_i[view][LIM_WR_RP]);
+      if (activated) begin
+        rtp_d[view] = '1;
+        rtp_rp_d[view] = '1;
+        wr_lim_d[view] = '1;
+        wr_rp_d[view] = '1;
+      end
     end
   end
 
@@ -121,26 +129,28 @@ module lmb_timing_bank
     end
   end
 
-  // Permissions per issue slot
+  // Permissions per view and issue slot
   always_comb begin
-    for (int issue = 0; issue < CMD_SLOTS; issue++) begin
-      logic rp_met;
-      logic rc_met;
-      logic auto_met;
-      logic drain_met;
-      rp_met = met(rp_q, pre_i, ok_close_i[LIM_RP], issue);
-      rc_met = met(rc_q, act_i, ok_close_i[LIM_RC], issue);
-      auto_met = met(ras_rp_q, act_i, ok_close_i[LIM_RAS_RP], issue) &&
-          (activated || met(rtp_rp_q, rd_i, ok_close_i[LIM_RTP_RP], issue)) &&
-          (activated || met(wr_rp_q, wr_i, ok_close_i[LIM_WR_RP], issue));
-      drain_met = met(ras_q, act_i, ok_close_i[LIM_RAS], issue) &&
-          (activated || met(rtp_q, rd_i, ok_close_i[LIM_RTP], issue)) &&
-          (activated || met(wr_lim_q, wr_i, ok_close_i[LIM_WR], issue));
-      idle_ok_o[issue] = !open_d && (auto_d ? auto_met : rp_met);
-      act_ok_o[issue] = idle_ok_o[issue] && rc_met;
-      col_ok_o[issue] = open_d && met(rcd_q, act_i, ok_close_i[LIM_RCD], issue);
-      drain_ok_o[issue] = drain_met;
-      pre_ok_o[issue] = open_d && drain_met;
+    for (int view = 0; view < NUM_VIEWS; view++) begin
+      for (int issue = 0; issue < CMD_SLOTS; issue++) begin
+        logic rp_met;
+        logic rc_met;
+        logic auto_met;
+        logic drain_met;
+        rp_met = met(rp_q[view], pre_i, ok_close_i[view][LIM_RP], issue);
+        rc_met = met(rc_q[view], act_i, ok_close_i[view][LIM_RC], issue);
+        auto_met = met(ras_rp_q[view], act_i, ok_close_i[view][LIM_RAS_RP], issue) &&
+            (activated || met(rtp_rp_q[view], rd_i, ok_close_i[view][LIM_RTP_RP], issue)) &&
+            (activated || met(wr_rp_q[view], wr_i, ok_close_i[view][LIM_WR_RP], issue));
+        drain_met = met(ras_q[view], act_i, ok_close_i[view][LIM_RAS], issue) &&
+            (activated || met(rtp_q[view], rd_i, ok_close_i[view][LIM_RTP], issue)) &&
+            (activated || met(wr_lim_q[view], wr_i, ok_close_i[view][LIM_WR], issue));
+        idle_ok_o[view][issue] = !open_d && (auto_d ? auto_met : rp_met);
+        act_ok_o[view][issue] = idle_ok_o[view][issue] && rc_met;
+        col_ok_o[view][issue] = open_d && met(rcd_q[view], act_i, ok_close_i[view][LIM_RCD], issue);
+        drain_ok_o[view][issue] = drain_met;
+        pre_ok_o[view][issue] = open_d && drain_met;
+      end
     end
   end
 

@@ -91,6 +91,17 @@ package lmb_timing_pkg;
   localparam int unsigned FLAG_STEPS = 6;
   localparam int unsigned OK_STEPS = 4;
 
+  // Two permission sets are formed: ok_o for an issue in the cycle after next, and ok_ahead_o
+  // one cycle further. The look-ahead set compares every age one memory cycle (2 steps)
+  // further on.
+  localparam int unsigned NUM_VIEWS = 2;
+  localparam int unsigned VIEW_NEXT = 0;
+  localparam int unsigned VIEW_AHEAD = 1;
+  localparam int unsigned CYCLE_STEPS = 2;
+
+  typedef slots_t [NUM_VIEWS-1:0] view_slots_t;
+  typedef closes_t [NUM_VIEWS-1:0] view_closes_t;
+
   // The write buffer and the read return path take column commands of a sub-channel at most
   // one BL16 burst apart, so the column spacings are used as at least 8 tCK
   localparam int unsigned COLUMN_SPACING_MIN = 8;
@@ -155,17 +166,27 @@ package lmb_timing_pkg;
   // The functions below return once, at the end, because Verilator loses the coverage count
   // of a branch or case item that returns early
 
-  // Counter after one cycle, events in slot order. Ages step by 2, so only the upper bits
-  // count, and their carry saturates the counter at 4095 whatever its lowest bit.
-  function automatic age_t age_next(age_t age, slots_t events);
+  // Counter after one cycle without events. Ages step by 2, so only the upper bits count,
+  // and their carry saturates the counter at 4095 whatever its lowest bit.
+  function automatic age_t age_step(age_t age);
     logic [AGE_W-1:1] step;
     logic carry;
-    age_t result;
     {carry, step} = {1'b0, age[AGE_W-1:1]} + AGE_W'(1);
+    return carry ? AGE_MAX : {step, age[0]};
+  endfunction
+
+  // Counter after one cycle, events in slot order
+  function automatic age_t age_next(age_t age, slots_t events);
+    age_t result;
     if (events[1]) result = AGE_W'(AGE_OFFSET + 1);
     else if (events[0]) result = AGE_W'(AGE_OFFSET + 2);
-    else result = carry ? AGE_MAX : {step, age[0]};
+    else result = age_step(age);
     return result;
+  endfunction
+
+  // Age a view compares, the look-ahead view that of the cycle after
+  function automatic age_t view_age(age_t age, int unsigned view);
+    return (view == VIEW_AHEAD) ? age_step(age) : age;
   endfunction
 
   // Limit met at an issue slot of cycle n+2, given the flag and the events of cycle n

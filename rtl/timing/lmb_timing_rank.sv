@@ -8,8 +8,8 @@ module lmb_timing_rank
     // Each level uses only the limits of its own scope
     /* verilator lint_off UNUSEDSIGNAL */
     input bounds_t bounds_i,
-    input closes_t flag_close_i,
-    input closes_t ok_close_i,
+    input view_closes_t flag_close_i,
+    input view_closes_t ok_close_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [CMD_SLOTS-1:0][NUM_BG-1:0] act_i,
     input logic [CMD_SLOTS-1:0][NUM_BG-1:0] rd_i,
@@ -24,18 +24,18 @@ module lmb_timing_rank
     input slots_t pdx_i,
     input slots_t sre_i,
     input slots_t srx_i,
-    output logic [CMD_SLOTS-1:0][NUM_BG-1:0] act_bg_ok_o,
-    output logic [CMD_SLOTS-1:0][NUM_BA-1:0] act_ba_ok_o,
-    output logic [CMD_SLOTS-1:0][NUM_BG-1:0] rd_bg_ok_o,
-    output logic [CMD_SLOTS-1:0][NUM_BG-1:0] wr_bg_ok_o,
-    output slots_t rd_after_ok_o,
-    output slots_t wr_after_ok_o,
-    output slots_t rtw_ok_o,
-    output slots_t ppd_ok_o,
-    output logic [CMD_SLOTS-1:0][NUM_BA-1:0] refsb_ok_o,
-    output slots_t common_ok_o,
-    output slots_t mpc_ok_o,  // T_ZQCAL since a ZQCal Start not latched yet
-    output slots_t pd_ok_o,  // power-down long enough to leave
+    output logic [NUM_VIEWS-1:0][CMD_SLOTS-1:0][NUM_BG-1:0] act_bg_ok_o,
+    output logic [NUM_VIEWS-1:0][CMD_SLOTS-1:0][NUM_BA-1:0] act_ba_ok_o,
+    output logic [NUM_VIEWS-1:0][CMD_SLOTS-1:0][NUM_BG-1:0] rd_bg_ok_o,
+    output logic [NUM_VIEWS-1:0][CMD_SLOTS-1:0][NUM_BG-1:0] wr_bg_ok_o,
+    output view_slots_t rd_after_ok_o,
+    output view_slots_t wr_after_ok_o,
+    output view_slots_t rtw_ok_o,
+    output view_slots_t ppd_ok_o,
+    output logic [NUM_VIEWS-1:0][CMD_SLOTS-1:0][NUM_BA-1:0] refsb_ok_o,
+    output view_slots_t common_ok_o,
+    output view_slots_t mpc_ok_o,  // T_ZQCAL since a ZQCal Start not latched yet
+    output view_slots_t pd_ok_o,  // power-down long enough to leave
     output power_e power_o,
     output power_e power_next_o
 );
@@ -142,64 +142,78 @@ module lmb_timing_rank
     end
   end
 
-  // Flags for the cycle after next
-  slots_t [NUM_BG-1:0] rrd_l_d, rrd_s_d, ccd_l_d, ccd_s_rd_d, ccd_l_wr_d, ccd_s_wr_d;
-  slots_t [NUM_BG-1:0] wtr_l_d, wtr_s_d;
-  slots_t [NUM_BG-1:0] rrd_l_q, rrd_s_q, ccd_l_q, ccd_s_rd_q, ccd_l_wr_q, ccd_s_wr_q;
-  slots_t [NUM_BG-1:0] wtr_l_q, wtr_s_q;
-  slots_t [NUM_BA-1:0] rfcsb_d, rrd_sb_d, rfcsb_q, rrd_sb_q;
-  slots_t rtr_rank_d, wtr_rank_d, wtw_rank_d, rtw_d, ppd_d, rfc_d, mrd_d, cpded_d, xp_d, xs_d;
-  slots_t rtr_rank_q, wtr_rank_q, wtw_rank_q, rtw_q, ppd_q, rfc_q, mrd_q, cpded_q, xp_q, xs_q;
-  slots_t zqlat_d, zqcal_d, pd_d, faw_third_d, faw_fourth_d;
-  slots_t zqlat_q, zqcal_q, pd_q, faw_third_q, faw_fourth_q;
+  // Flags for the cycle after next and the one after
+  view_slots_t [NUM_BG-1:0] rrd_l_d, rrd_s_d, ccd_l_d, ccd_s_rd_d, ccd_l_wr_d, ccd_s_wr_d;
+  view_slots_t [NUM_BG-1:0] wtr_l_d, wtr_s_d;
+  view_slots_t [NUM_BG-1:0] rrd_l_q, rrd_s_q, ccd_l_q, ccd_s_rd_q, ccd_l_wr_q, ccd_s_wr_q;
+  view_slots_t [NUM_BG-1:0] wtr_l_q, wtr_s_q;
+  view_slots_t [NUM_BA-1:0] rfcsb_d, rrd_sb_d, rfcsb_q, rrd_sb_q;
+  view_slots_t rtr_rank_d, wtr_rank_d, wtw_rank_d, rtw_d, ppd_d, rfc_d, mrd_d, cpded_d, xp_d, xs_d;
+  view_slots_t rtr_rank_q, wtr_rank_q, wtw_rank_q, rtw_q, ppd_q, rfc_q, mrd_q, cpded_q, xp_q, xs_q;
+  view_slots_t zqlat_d, zqcal_d, pd_d, faw_third_d, faw_fourth_d;
+  view_slots_t zqlat_q, zqcal_q, pd_q, faw_third_q, faw_fourth_q;
 
   always_comb begin
-    for (int bg = 0; bg < NUM_BG; bg++) begin
-      rrd_l_d[bg] =
-          flag_of(act_bg_q[bg], act_bg_events[bg], bounds_i[LIM_RRD_L], flag_close_i[LIM_RRD_L]);
-      rrd_s_d[bg] =
-          flag_of(act_bg_q[bg], act_bg_events[bg], bounds_i[LIM_RRD_S], flag_close_i[LIM_RRD_S]);
-      ccd_l_d[bg] =
-          flag_of(rd_bg_q[bg], rd_bg_events[bg], bounds_i[LIM_CCD_L], flag_close_i[LIM_CCD_L]);
-      ccd_s_rd_d[bg] =
-          flag_of(rd_bg_q[bg], rd_bg_events[bg], bounds_i[LIM_CCD_S], flag_close_i[LIM_CCD_S]);
-      ccd_l_wr_d[bg] = flag_of(wr_bg_q[bg], wr_bg_events[bg], bounds_i[LIM_CCD_L_WR],
-                               flag_close_i[LIM_CCD_L_WR]);
-      ccd_s_wr_d[bg] =
-          flag_of(wr_bg_q[bg], wr_bg_events[bg], bounds_i[LIM_CCD_S], flag_close_i[LIM_CCD_S]);
-      wtr_l_d[bg] =
-          flag_of(wr_bg_q[bg], wr_bg_events[bg], bounds_i[LIM_WTR_L], flag_close_i[LIM_WTR_L]);
-      wtr_s_d[bg] =
-          flag_of(wr_bg_q[bg], wr_bg_events[bg], bounds_i[LIM_WTR_S], flag_close_i[LIM_WTR_S]);
-    end
-    for (int ba = 0; ba < NUM_BA; ba++) begin
-      rfcsb_d[ba] =
-          flag_of(refsb_q[ba], refsb_events[ba], bounds_i[LIM_RFCSB], flag_close_i[LIM_RFCSB]);
-      rrd_sb_d[ba] =
-          flag_of(refsb_q[ba], refsb_events[ba], bounds_i[LIM_RRD_SB], flag_close_i[LIM_RRD_SB]);
-    end
-    rtr_rank_d = flag_of(rd_q, rd_events, bounds_i[LIM_RTR_RANK], flag_close_i[LIM_RTR_RANK]);
-    rtw_d = flag_of(rd_q, rd_events, bounds_i[LIM_RTW], flag_close_i[LIM_RTW]);
-    wtr_rank_d = flag_of(wr_q, wr_events, bounds_i[LIM_WTR_RANK], flag_close_i[LIM_WTR_RANK]);
-    wtw_rank_d = flag_of(wr_q, wr_events, bounds_i[LIM_WTW_RANK], flag_close_i[LIM_WTW_RANK]);
-    ppd_d = flag_of(pre_q, pre_i, bounds_i[LIM_PPD], flag_close_i[LIM_PPD]);
-    rfc_d = flag_of(refab_q, refab_i, bounds_i[LIM_RFC], flag_close_i[LIM_RFC]);
-    mrd_d = flag_of(mrw_q, mrw_i, bounds_i[LIM_MRD], flag_close_i[LIM_MRD]);
-    cpded_d = flag_of(pde_q, pde_i, bounds_i[LIM_CPDED], flag_close_i[LIM_CPDED]);
-    pd_d = flag_of(pde_q, pde_i, bounds_i[LIM_PD], flag_close_i[LIM_PD]);
-    xp_d = flag_of(pdx_q, pdx_i, bounds_i[LIM_XP], flag_close_i[LIM_XP]);
-    xs_d = flag_of(srx_q, srx_i, bounds_i[LIM_XS], flag_close_i[LIM_XS]);
-    zqcal_d = flag_of(zq_start_q, zq_start_i, bounds_i[LIM_ZQCAL], flag_close_i[LIM_ZQCAL]);
-    zqlat_d = flag_of(zq_latch_q, zq_latch_i, bounds_i[LIM_ZQLAT], flag_close_i[LIM_ZQLAT]);
+    for (int view = 0; view < NUM_VIEWS; view++) begin
+      // Only the limits of rank scope are read
+      /* verilator lint_off UNUSEDSIGNAL */
+      closes_t close;
+      /* verilator lint_on UNUSEDSIGNAL */
+      age_t act_age, rd_age, wr_age, refsb_age, pde_age, zq_start_age, zq_latch_age;
+      age_t [FAW_DEPTH-1:0] faw_age;
+      slots_t act, rd, wr, refsb;
+      close = flag_close_i[view];
+      for (int bg = 0; bg < NUM_BG; bg++) begin
+        act_age = view_age(act_bg_q[bg], view);
+        rd_age = view_age(rd_bg_q[bg], view);
+        wr_age = view_age(wr_bg_q[bg], view);
+        act = act_bg_events[bg];
+        rd = rd_bg_events[bg];
+        wr = wr_bg_events[bg];
+        rrd_l_d[bg][view] = flag_of(act_age, act, bounds_i[LIM_RRD_L], close[LIM_RRD_L]);
+        rrd_s_d[bg][view] = flag_of(act_age, act, bounds_i[LIM_RRD_S], close[LIM_RRD_S]);
+        ccd_l_d[bg][view] = flag_of(rd_age, rd, bounds_i[LIM_CCD_L], close[LIM_CCD_L]);
+        ccd_s_rd_d[bg][view] = flag_of(rd_age, rd, bounds_i[LIM_CCD_S], close[LIM_CCD_S]);
+        ccd_l_wr_d[bg][view] = flag_of(wr_age, wr, bounds_i[LIM_CCD_L_WR], close[LIM_CCD_L_WR]);
+        ccd_s_wr_d[bg][view] = flag_of(wr_age, wr, bounds_i[LIM_CCD_S], close[LIM_CCD_S]);
+        wtr_l_d[bg][view] = flag_of(wr_age, wr, bounds_i[LIM_WTR_L], close[LIM_WTR_L]);
+        wtr_s_d[bg][view] = flag_of(wr_age, wr, bounds_i[LIM_WTR_S], close[LIM_WTR_S]);
+      end
+      for (int ba = 0; ba < NUM_BA; ba++) begin
+        refsb_age = view_age(refsb_q[ba], view);
+        refsb = refsb_events[ba];
+        rfcsb_d[ba][view] = flag_of(refsb_age, refsb, bounds_i[LIM_RFCSB], close[LIM_RFCSB]);
+        rrd_sb_d[ba][view] = flag_of(refsb_age, refsb, bounds_i[LIM_RRD_SB], close[LIM_RRD_SB]);
+      end
+      rd_age = view_age(rd_q, view);
+      wr_age = view_age(wr_q, view);
+      rtr_rank_d[view] = flag_of(rd_age, rd_events, bounds_i[LIM_RTR_RANK], close[LIM_RTR_RANK]);
+      rtw_d[view] = flag_of(rd_age, rd_events, bounds_i[LIM_RTW], close[LIM_RTW]);
+      wtr_rank_d[view] = flag_of(wr_age, wr_events, bounds_i[LIM_WTR_RANK], close[LIM_WTR_RANK]);
+      wtw_rank_d[view] = flag_of(wr_age, wr_events, bounds_i[LIM_WTW_RANK], close[LIM_WTW_RANK]);
+      ppd_d[view] = flag_of(view_age(pre_q, view), pre_i, bounds_i[LIM_PPD], close[LIM_PPD]);
+      rfc_d[view] = flag_of(view_age(refab_q, view), refab_i, bounds_i[LIM_RFC], close[LIM_RFC]);
+      mrd_d[view] = flag_of(view_age(mrw_q, view), mrw_i, bounds_i[LIM_MRD], close[LIM_MRD]);
+      pde_age = view_age(pde_q, view);
+      cpded_d[view] = flag_of(pde_age, pde_i, bounds_i[LIM_CPDED], close[LIM_CPDED]);
+      pd_d[view] = flag_of(pde_age, pde_i, bounds_i[LIM_PD], close[LIM_PD]);
+      xp_d[view] = flag_of(view_age(pdx_q, view), pdx_i, bounds_i[LIM_XP], close[LIM_XP]);
+      xs_d[view] = flag_of(view_age(srx_q, view), srx_i, bounds_i[LIM_XS], close[LIM_XS]);
+      zq_start_age = view_age(zq_start_q, view);
+      zq_latch_age = view_age(zq_latch_q, view);
+      zqcal_d[view] = flag_of(zq_start_age, zq_start_i, bounds_i[LIM_ZQCAL], close[LIM_ZQCAL]);
+      zqlat_d[view] = flag_of(zq_latch_age, zq_latch_i, bounds_i[LIM_ZQLAT], close[LIM_ZQLAT]);
 
-    // Third and fourth newest ACT of the next cycle, which an ACT now shifts by one. The
-    // window never holds an ACT of this cycle in those places.
-    if (|act_events) begin
-      faw_third_d  = flag_of(faw_q[FAW_DEPTH-3], '0, bounds_i[LIM_FAW], flag_close_i[LIM_FAW]);
-      faw_fourth_d = flag_of(faw_q[FAW_DEPTH-2], '0, bounds_i[LIM_FAW], flag_close_i[LIM_FAW]);
-    end else begin
-      faw_third_d  = flag_of(faw_q[FAW_DEPTH-2], '0, bounds_i[LIM_FAW], flag_close_i[LIM_FAW]);
-      faw_fourth_d = flag_of(faw_q[FAW_DEPTH-1], '0, bounds_i[LIM_FAW], flag_close_i[LIM_FAW]);
+      // Third and fourth newest ACT of the next cycle, which an ACT now shifts by one. The
+      // window never holds an ACT of this cycle in those places.
+      for (int depth = 0; depth < FAW_DEPTH; depth++) faw_age[depth] = view_age(faw_q[depth], view);
+      if (|act_events) begin
+        faw_third_d[view]  = flag_of(faw_age[FAW_DEPTH-3], '0, bounds_i[LIM_FAW], close[LIM_FAW]);
+        faw_fourth_d[view] = flag_of(faw_age[FAW_DEPTH-2], '0, bounds_i[LIM_FAW], close[LIM_FAW]);
+      end else begin
+        faw_third_d[view]  = flag_of(faw_age[FAW_DEPTH-2], '0, bounds_i[LIM_FAW], close[LIM_FAW]);
+        faw_fourth_d[view] = flag_of(faw_age[FAW_DEPTH-1], '0, bounds_i[LIM_FAW], close[LIM_FAW]);
+      end
     end
   end
 
@@ -293,76 +307,86 @@ module lmb_timing_rank
     end
   end
 
-  // Permissions per issue slot
+  // Permissions per view and issue slot
   always_comb begin
-    for (int issue = 0; issue < CMD_SLOTS; issue++) begin
-      logic [NUM_BG-1:0] act_l_met, act_s_met;
-      logic [NUM_BG-1:0] rd_l_met, rd_s_met;
-      logic [NUM_BG-1:0] wr_l_met, wr_s_met;
-      logic [NUM_BG-1:0] wtr_l_met, wtr_s_met;
-      logic [NUM_BA-1:0] rfcsb_met, rrd_sb_met;
-      logic faw_met;
+    for (int view = 0; view < NUM_VIEWS; view++) begin
+      // Only the limits of rank scope are read
+      /* verilator lint_off UNUSEDSIGNAL */
+      closes_t close;
+      /* verilator lint_on UNUSEDSIGNAL */
+      close = ok_close_i[view];
+      for (int issue = 0; issue < CMD_SLOTS; issue++) begin
+        logic [NUM_BG-1:0] act_l_met, act_s_met;
+        logic [NUM_BG-1:0] rd_l_met, rd_s_met;
+        logic [NUM_BG-1:0] wr_l_met, wr_s_met;
+        logic [NUM_BG-1:0] wtr_l_met, wtr_s_met;
+        logic [NUM_BA-1:0] rfcsb_met, rrd_sb_met;
+        logic faw_met;
+        logic rfc_met, mrd_met, cpded_met, xp_met, xs_met, zqlat_met;
 
-      for (int bg = 0; bg < NUM_BG; bg++) begin
-        act_l_met[bg] = met(rrd_l_q[bg], act_bg_events[bg], ok_close_i[LIM_RRD_L], issue);
-        act_s_met[bg] = met(rrd_s_q[bg], act_bg_events[bg], ok_close_i[LIM_RRD_S], issue);
-        rd_l_met[bg]  = met(ccd_l_q[bg], rd_bg_events[bg], ok_close_i[LIM_CCD_L], issue);
-        rd_s_met[bg]  = met(ccd_s_rd_q[bg], rd_bg_events[bg], ok_close_i[LIM_CCD_S], issue);
-        wr_l_met[bg]  = met(ccd_l_wr_q[bg], wr_bg_events[bg], ok_close_i[LIM_CCD_L_WR], issue);
-        wr_s_met[bg]  = met(ccd_s_wr_q[bg], wr_bg_events[bg], ok_close_i[LIM_CCD_S], issue);
-        wtr_l_met[bg] = met(wtr_l_q[bg], wr_bg_events[bg], ok_close_i[LIM_WTR_L], issue);
-        wtr_s_met[bg] = met(wtr_s_q[bg], wr_bg_events[bg], ok_close_i[LIM_WTR_S], issue);
-      end
-      for (int ba = 0; ba < NUM_BA; ba++) begin
-        rfcsb_met[ba]  = met(rfcsb_q[ba], refsb_events[ba], ok_close_i[LIM_RFCSB], issue);
-        rrd_sb_met[ba] = met(rrd_sb_q[ba], refsb_events[ba], ok_close_i[LIM_RRD_SB], issue);
-      end
+        for (int bg = 0; bg < NUM_BG; bg++) begin
+          act_l_met[bg] = met(rrd_l_q[bg][view], act_bg_events[bg], close[LIM_RRD_L], issue);
+          act_s_met[bg] = met(rrd_s_q[bg][view], act_bg_events[bg], close[LIM_RRD_S], issue);
+          rd_l_met[bg]  = met(ccd_l_q[bg][view], rd_bg_events[bg], close[LIM_CCD_L], issue);
+          rd_s_met[bg]  = met(ccd_s_rd_q[bg][view], rd_bg_events[bg], close[LIM_CCD_S], issue);
+          wr_l_met[bg]  = met(ccd_l_wr_q[bg][view], wr_bg_events[bg], close[LIM_CCD_L_WR], issue);
+          wr_s_met[bg]  = met(ccd_s_wr_q[bg][view], wr_bg_events[bg], close[LIM_CCD_S], issue);
+          wtr_l_met[bg] = met(wtr_l_q[bg][view], wr_bg_events[bg], close[LIM_WTR_L], issue);
+          wtr_s_met[bg] = met(wtr_s_q[bg][view], wr_bg_events[bg], close[LIM_WTR_S], issue);
+        end
+        for (int ba = 0; ba < NUM_BA; ba++) begin
+          rfcsb_met[ba]  = met(rfcsb_q[ba][view], refsb_events[ba], close[LIM_RFCSB], issue);
+          rrd_sb_met[ba] = met(rrd_sb_q[ba][view], refsb_events[ba], close[LIM_RRD_SB], issue);
+        end
 
-      // An ACT now pushes the fourth newest out of the window
-      faw_met = (|act_events) ? faw_third_q[issue] : faw_fourth_q[issue];
+        // An ACT now pushes the fourth newest out of the window
+        faw_met = (|act_events) ? faw_third_q[view][issue] : faw_fourth_q[view][issue];
 
-      for (int bg = 0; bg < NUM_BG; bg++) begin
-        act_bg_ok_o[issue][bg] = faw_met;
-        rd_bg_ok_o[issue][bg]  = 1'b1;
-        wr_bg_ok_o[issue][bg]  = 1'b1;
-        for (int other = 0; other < NUM_BG; other++) begin
-          if (other == bg) begin
-            act_bg_ok_o[issue][bg] &= act_l_met[other];
-            rd_bg_ok_o[issue][bg] &= rd_l_met[other] && wtr_l_met[other];
-            wr_bg_ok_o[issue][bg] &= wr_l_met[other];
-          end else begin
-            act_bg_ok_o[issue][bg] &= act_s_met[other];
-            rd_bg_ok_o[issue][bg] &= rd_s_met[other] && wtr_s_met[other];
-            wr_bg_ok_o[issue][bg] &= wr_s_met[other];
+        for (int bg = 0; bg < NUM_BG; bg++) begin
+          act_bg_ok_o[view][issue][bg] = faw_met;
+          rd_bg_ok_o[view][issue][bg]  = 1'b1;
+          wr_bg_ok_o[view][issue][bg]  = 1'b1;
+          for (int other = 0; other < NUM_BG; other++) begin
+            if (other == bg) begin
+              act_bg_ok_o[view][issue][bg] &= act_l_met[other];
+              rd_bg_ok_o[view][issue][bg] &= rd_l_met[other] && wtr_l_met[other];
+              wr_bg_ok_o[view][issue][bg] &= wr_l_met[other];
+            end else begin
+              act_bg_ok_o[view][issue][bg] &= act_s_met[other];
+              rd_bg_ok_o[view][issue][bg] &= rd_s_met[other] && wtr_s_met[other];
+              wr_bg_ok_o[view][issue][bg] &= wr_s_met[other];
+            end
           end
         end
-      end
 
-      for (int ba = 0; ba < NUM_BA; ba++) begin
-        act_ba_ok_o[issue][ba] = 1'b1;
-        for (int other = 0; other < NUM_BA; other++) begin
-          if (other == ba) begin
-            act_ba_ok_o[issue][ba] &= rfcsb_met[other];
-          end else begin
-            act_ba_ok_o[issue][ba] &= rrd_sb_met[other];
+        for (int ba = 0; ba < NUM_BA; ba++) begin
+          act_ba_ok_o[view][issue][ba] = 1'b1;
+          for (int other = 0; other < NUM_BA; other++) begin
+            if (other == ba) begin
+              act_ba_ok_o[view][issue][ba] &= rfcsb_met[other];
+            end else begin
+              act_ba_ok_o[view][issue][ba] &= rrd_sb_met[other];
+            end
           end
         end
-      end
-      refsb_ok_o[issue] = rfcsb_met;
+        refsb_ok_o[view][issue] = rfcsb_met;
 
-      rd_after_ok_o[issue] = met(rtr_rank_q, rd_events, ok_close_i[LIM_RTR_RANK], issue) &&
-          met(wtr_rank_q, wr_events, ok_close_i[LIM_WTR_RANK], issue);
-      wr_after_ok_o[issue] = met(wtw_rank_q, wr_events, ok_close_i[LIM_WTW_RANK], issue);
-      rtw_ok_o[issue] = met(rtw_q, rd_events, ok_close_i[LIM_RTW], issue);
-      ppd_ok_o[issue] = met(ppd_q, pre_i, ok_close_i[LIM_PPD], issue);
-      common_ok_o[issue] = met(rfc_q, refab_i, ok_close_i[LIM_RFC], issue) &&
-          met(mrd_q, mrw_i, ok_close_i[LIM_MRD], issue) &&
-          met(cpded_q, pde_i, ok_close_i[LIM_CPDED], issue) && met(
-          xp_q, pdx_i, ok_close_i[LIM_XP], issue) && met(xs_q, srx_i, ok_close_i[LIM_XS], issue) &&
-          met(zqlat_q, zq_latch_i, ok_close_i[LIM_ZQLAT], issue);
-      mpc_ok_o[issue] = !(zq_open_q || (|zq_start_i)) ||
-          met(zqcal_q, zq_start_i, ok_close_i[LIM_ZQCAL], issue);
-      pd_ok_o[issue] = met(pd_q, pde_i, ok_close_i[LIM_PD], issue);
+        rd_after_ok_o[view][issue] = met(rtr_rank_q[view], rd_events, close[LIM_RTR_RANK], issue) &&
+            met(wtr_rank_q[view], wr_events, close[LIM_WTR_RANK], issue);
+        wr_after_ok_o[view][issue] = met(wtw_rank_q[view], wr_events, close[LIM_WTW_RANK], issue);
+        rtw_ok_o[view][issue] = met(rtw_q[view], rd_events, close[LIM_RTW], issue);
+        ppd_ok_o[view][issue] = met(ppd_q[view], pre_i, close[LIM_PPD], issue);
+        rfc_met = met(rfc_q[view], refab_i, close[LIM_RFC], issue);
+        mrd_met = met(mrd_q[view], mrw_i, close[LIM_MRD], issue);
+        cpded_met = met(cpded_q[view], pde_i, close[LIM_CPDED], issue);
+        xp_met = met(xp_q[view], pdx_i, close[LIM_XP], issue);
+        xs_met = met(xs_q[view], srx_i, close[LIM_XS], issue);
+        zqlat_met = met(zqlat_q[view], zq_latch_i, close[LIM_ZQLAT], issue);
+        common_ok_o[view][issue] = rfc_met && mrd_met && cpded_met && xp_met && xs_met && zqlat_met;
+        mpc_ok_o[view][issue] = !(zq_open_q || (|zq_start_i)) ||
+            met(zqcal_q[view], zq_start_i, close[LIM_ZQCAL], issue);
+        pd_ok_o[view][issue] = met(pd_q[view], pde_i, close[LIM_PD], issue);
+      end
     end
   end
 

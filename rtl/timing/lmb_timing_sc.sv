@@ -3,7 +3,8 @@
 // command slots three cycles ahead, and the results are kept as flags. The permissions are
 // then the AND of the flags, corrected for the commands of the current cycle, and are
 // registered, so ok_o during cycle t covers every command up to cycle t-1 for an issue in
-// cycle t+1.
+// cycle t+1. A second set of flags and permissions, compared one cycle further on, gives
+// ok_ahead_o for an issue in cycle t+2.
 module lmb_timing_sc
   import lmb_pkg::*;
   import lmb_timing_pkg::*;
@@ -13,7 +14,8 @@ module lmb_timing_sc
     input bounds_t bounds_i,  // limits in force, registered here
     input logic ref_2x_i,
     input cmd_pair_t cmd_i,
-    output timing_ok_pair_t ok_o
+    output timing_ok_pair_t ok_o,
+    output timing_ok_pair_t ok_ahead_o
 );
 
   `include "lmb_assert.svh"
@@ -100,11 +102,12 @@ module lmb_timing_sc
   end
 
   // Bounds and their small-limit bits for the ranks. The bank limits of these registers
-  // have no load and are removed in synthesis.
+  // feed only the change check of the look-ahead view.
   localparam bounds_t BOUNDS_RESET = bounds_of('1, 1'b0, 1'b1, '1, '1, '1);
 
-  bounds_t rank_bounds_q;
-  closes_t flag_close_d, rank_flag_close_q, rank_ok_close_q;
+  bounds_t rank_bounds_q, rank_bounds_last_q;
+  closes_t flag_close_d, rank_flag_close_q, rank_ok_close_q, rank_ahead_close_q;
+  view_closes_t rank_flag_close, rank_ok_close;
   logic ref_2x_q, ref_2x_late_q;
 
   always_comb begin
@@ -115,21 +118,42 @@ module lmb_timing_sc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rank_bounds_q     <= BOUNDS_RESET;
-      rank_flag_close_q <= '0;
-      rank_ok_close_q   <= '0;
-      ref_2x_q          <= 1'b0;
-      ref_2x_late_q     <= 1'b0;
+      rank_bounds_q      <= BOUNDS_RESET;
+      rank_bounds_last_q <= BOUNDS_RESET;
+      rank_flag_close_q  <= '0;
+      rank_ok_close_q    <= '0;
+      rank_ahead_close_q <= '0;
+      ref_2x_q           <= 1'b0;
+      ref_2x_late_q      <= 1'b0;
     end else begin
-      rank_bounds_q     <= bounds_i;
-      rank_flag_close_q <= flag_close_d;
+      rank_bounds_q      <= bounds_i;
+      rank_bounds_last_q <= rank_bounds_q;
+      rank_flag_close_q  <= flag_close_d;
       for (int limit = 0; limit < NUM_LIMITS; limit++) begin
         rank_ok_close_q[limit] <= close_of(rank_bounds_q[limit], OK_STEPS);
       end
-      ref_2x_q      <= ref_2x_i;
-      ref_2x_late_q <= ref_2x_q;
+      rank_ahead_close_q <= rank_flag_close_q;
+      ref_2x_q           <= ref_2x_i;
+      ref_2x_late_q      <= ref_2x_q;
     end
   end
+
+  // Small-limit bits of the look-ahead view. Its flag stage reads the bounds one cycle
+  // after the flag stage of ok_o did, and its permission stage uses the flag-stage bits of
+  // those bounds.
+  always_comb begin
+    for (int limit = 0; limit < NUM_LIMITS; limit++) begin
+      rank_flag_close[VIEW_AHEAD][limit] = close_of(rank_bounds_q[limit], FLAG_STEPS + CYCLE_STEPS);
+    end
+    rank_flag_close[VIEW_NEXT] = rank_flag_close_q;
+    rank_ok_close[VIEW_NEXT]   = rank_ok_close_q;
+    rank_ok_close[VIEW_AHEAD]  = rank_ahead_close_q;
+  end
+
+  // The look-ahead view uses the limits of one cycle earlier than the ok_o value it stands
+  // for. In the cycle after a change it permits nothing, so that it is never looser.
+  logic limits_changed;
+  assign limits_changed = (rank_bounds_q != rank_bounds_last_q) || (ref_2x_q != ref_2x_late_q);
 
   // Banks
   localparam logic [NUM_LIMITS-1:0] BANK_LIMITS = NUM_LIMITS'(
@@ -138,43 +162,49 @@ module lmb_timing_sc
       | (64'(1) << LIM_RTP_RP) | (64'(1) << LIM_WR_RP));
   localparam int unsigned GROUPS = NUM_RANKS * NUM_BG;
 
-  logic [BANKS_PER_SC-1:0][CMD_SLOTS-1:0] bank_act_ok, bank_idle_ok, bank_col_ok;
-  logic [BANKS_PER_SC-1:0][CMD_SLOTS-1:0] bank_pre_ok, bank_drain_ok;
+  view_slots_t [BANKS_PER_SC-1:0] bank_act_ok, bank_idle_ok, bank_col_ok;
+  view_slots_t [BANKS_PER_SC-1:0] bank_pre_ok, bank_drain_ok;
   logic [BANKS_PER_SC-1:0] bank_open;
 
   // Each rank and bank group has its own copy of the bank limits, so that a register bit
   // drives four banks rather than 64
   for (genvar group = 0; group < GROUPS; group++) begin : g_group
     bounds_t bounds;
-    closes_t flag_close, ok_close;
+    view_closes_t flag_close, ok_close;
 
     for (genvar limit = 0; limit < NUM_LIMITS; limit++) begin : g_limit
       if (BANK_LIMITS[limit]) begin : g_copy
         age_t bound_q;
-        close_t flag_close_q, ok_close_q;
+        close_t flag_close_q, ok_close_q, ahead_close_q;
 
         // Synthesis merges registers with the same inputs, which would give the fanout
         // back, so the copies are kept
         (* keep *)
         always_ff @(posedge clk_i or negedge rst_ni) begin
           if (!rst_ni) begin
-            bound_q      <= BOUNDS_RESET[limit];
-            flag_close_q <= '0;
-            ok_close_q   <= '0;
+            bound_q       <= BOUNDS_RESET[limit];
+            flag_close_q  <= '0;
+            ok_close_q    <= '0;
+            ahead_close_q <= '0;
           end else begin
-            bound_q      <= bounds_i[limit];
-            flag_close_q <= flag_close_d[limit];
-            ok_close_q   <= close_of(bound_q, OK_STEPS);
+            bound_q       <= bounds_i[limit];
+            flag_close_q  <= flag_close_d[limit];
+            ok_close_q    <= close_of(bound_q, OK_STEPS);
+            ahead_close_q <= flag_close_q;
           end
         end
 
-        assign bounds[limit]     = bound_q;
-        assign flag_close[limit] = flag_close_q;
-        assign ok_close[limit]   = ok_close_q;
+        assign bounds[limit] = bound_q;
+        assign flag_close[VIEW_NEXT][limit] = flag_close_q;
+        assign flag_close[VIEW_AHEAD][limit] = close_of(bound_q, FLAG_STEPS + CYCLE_STEPS);
+        assign ok_close[VIEW_NEXT][limit] = ok_close_q;
+        assign ok_close[VIEW_AHEAD][limit] = ahead_close_q;
       end else begin : g_none
-        assign bounds[limit]     = '0;
-        assign flag_close[limit] = '0;
-        assign ok_close[limit]   = '0;
+        assign bounds[limit] = '0;
+        for (genvar view = 0; view < NUM_VIEWS; view++) begin : g_view
+          assign flag_close[view][limit] = '0;
+          assign ok_close[view][limit]   = '0;
+        end
       end
     end
 
@@ -211,10 +241,10 @@ module lmb_timing_sc
   end
 
   // Ranks
-  logic [NUM_RANKS-1:0][CMD_SLOTS-1:0][NUM_BG-1:0] act_bg_ok, rd_bg_ok, wr_bg_ok;
-  logic [NUM_RANKS-1:0][CMD_SLOTS-1:0][NUM_BA-1:0] act_ba_ok, refsb_ok;
-  logic [NUM_RANKS-1:0][CMD_SLOTS-1:0] rd_after_ok, wr_after_ok, rtw_ok, ppd_ok, common_ok;
-  logic [NUM_RANKS-1:0][CMD_SLOTS-1:0] mpc_ok, pd_ok;
+  logic [NUM_RANKS-1:0][NUM_VIEWS-1:0][CMD_SLOTS-1:0][NUM_BG-1:0] act_bg_ok, rd_bg_ok, wr_bg_ok;
+  logic [NUM_RANKS-1:0][NUM_VIEWS-1:0][CMD_SLOTS-1:0][NUM_BA-1:0] act_ba_ok, refsb_ok;
+  view_slots_t [NUM_RANKS-1:0] rd_after_ok, wr_after_ok, rtw_ok, ppd_ok, common_ok;
+  view_slots_t [NUM_RANKS-1:0] mpc_ok, pd_ok;
   power_e [NUM_RANKS-1:0] power, power_next;
 
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
@@ -222,8 +252,8 @@ module lmb_timing_sc
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .bounds_i     (rank_bounds_q),
-        .flag_close_i (rank_flag_close_q),
-        .ok_close_i   (rank_ok_close_q),
+        .flag_close_i (rank_flag_close),
+        .ok_close_i   (rank_ok_close),
         .act_i        (rank_act_event[r]),
         .rd_i         (rank_rd_event[r]),
         .wr_i         (rank_wr_event[r]),
@@ -255,75 +285,81 @@ module lmb_timing_sc
   end
 
   // Permission vectors
-  timing_ok_pair_t ok_d, ok_q;
+  timing_ok_pair_t [NUM_VIEWS-1:0] ok_d, ok_q;
 
   always_comb begin
-    for (int issue = 0; issue < CMD_SLOTS; issue++) begin
-      logic [NUM_RANKS-1:0] rank_ready;
-      logic [NUM_RANKS-1:0] rank_idle;
-      logic [NUM_RANKS-1:0] rank_drained;
-      logic [NUM_RANKS-1:0][NUM_BA-1:0] index_idle, index_drained;
-      logic rtw_all;
+    for (int view = 0; view < NUM_VIEWS; view++) begin
+      for (int issue = 0; issue < CMD_SLOTS; issue++) begin
+        logic [NUM_RANKS-1:0] rank_common;
+        logic [NUM_RANKS-1:0] rank_ready;
+        logic [NUM_RANKS-1:0] rank_idle;
+        logic [NUM_RANKS-1:0] rank_drained;
+        logic [NUM_RANKS-1:0][NUM_BA-1:0] index_idle, index_drained;
+        logic rtw_all;
+        timing_ok_t ok;
 
-      rtw_all = 1'b1;
-      for (int r = 0; r < NUM_RANKS; r++) begin
-        rtw_all &= rtw_ok[r][issue];
-      end
-
-      for (int r = 0; r < NUM_RANKS; r++) begin
-        rank_ready[r] = common_ok[r][issue] && (power_next[r] == POWER_ACTIVE);
-        rank_idle[r] = 1'b1;
-        rank_drained[r] = 1'b1;
-        index_idle[r] = '1;
-        index_drained[r] = '1;
-        for (int b = 0; b < BANKS_PER_RANK; b++) begin
-          rank_idle[r] &= bank_idle_ok[r*BANKS_PER_RANK+b][issue];
-          rank_drained[r] &= bank_drain_ok[r*BANKS_PER_RANK+b][issue];
-          index_idle[r][b%NUM_BA] &= bank_idle_ok[r*BANKS_PER_RANK+b][issue];
-          index_drained[r][b%NUM_BA] &= bank_drain_ok[r*BANKS_PER_RANK+b][issue];
+        rtw_all = 1'b1;
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          rtw_all &= rtw_ok[r][view][issue];
         end
-      end
 
-      for (int b = 0; b < BANKS_PER_SC; b++) begin
-        logic [RANK_W-1:0] r;
-        logic [  BG_W-1:0] bg;
-        logic [  BA_W-1:0] ba;
-        logic other_rd, other_wr;
-        {r, bg, ba} = BANK_IDX_W'(b);
-        other_rd = 1'b1;
-        other_wr = 1'b1;
-        for (int other = 0; other < NUM_RANKS; other++) begin
-          if (RANK_W'(other) != r) begin
-            other_rd &= rd_after_ok[other][issue];
-            other_wr &= wr_after_ok[other][issue];
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          rank_common[r] = common_ok[r][view][issue] && !(view == VIEW_AHEAD && limits_changed);
+          rank_ready[r] = rank_common[r] && (power_next[r] == POWER_ACTIVE);
+          rank_idle[r] = 1'b1;
+          rank_drained[r] = 1'b1;
+          index_idle[r] = '1;
+          index_drained[r] = '1;
+          for (int b = 0; b < BANKS_PER_RANK; b++) begin
+            rank_idle[r] &= bank_idle_ok[r*BANKS_PER_RANK+b][view][issue];
+            rank_drained[r] &= bank_drain_ok[r*BANKS_PER_RANK+b][view][issue];
+            index_idle[r][b%NUM_BA] &= bank_idle_ok[r*BANKS_PER_RANK+b][view][issue];
+            index_drained[r][b%NUM_BA] &= bank_drain_ok[r*BANKS_PER_RANK+b][view][issue];
           end
         end
-        ok_d[issue].act[b] = bank_act_ok[b][issue] && act_bg_ok[r][issue][bg]
-            && act_ba_ok[r][issue][ba] && rank_ready[r];
-        ok_d[issue].rd[b] = bank_col_ok[b][issue] && rd_bg_ok[r][issue][bg] && other_rd
-            && rank_ready[r];
-        ok_d[issue].wr[b] = bank_col_ok[b][issue] && wr_bg_ok[r][issue][bg] && other_wr
-            && rtw_all && rank_ready[r];
-        ok_d[issue].pre[b] = bank_pre_ok[b][issue] && ppd_ok[r][issue] && rank_ready[r];
-      end
 
-      for (int r = 0; r < NUM_RANKS; r++) begin
-        ok_d[issue].pre_ab[r] = rank_drained[r] && ppd_ok[r][issue] && rank_ready[r];
-        ok_d[issue].ref_ab[r] = rank_idle[r] && (&refsb_ok[r][issue]) && rank_ready[r];
-        ok_d[issue].sre[r] = rank_idle[r] && (&refsb_ok[r][issue]) && rank_ready[r];
-        ok_d[issue].pde[r] = rank_ready[r];
-        ok_d[issue].srx[r] = common_ok[r][issue] && (power_next[r] == POWER_SELF);
-        ok_d[issue].pdx[r] = common_ok[r][issue] && pd_ok[r][issue] &&
-            (power_next[r] == POWER_DOWN);
-        ok_d[issue].mrw[r] = rank_idle[r] && (&refsb_ok[r][issue]) && rank_ready[r];
-        ok_d[issue].mpc[r] = rank_idle[r] && (&refsb_ok[r][issue]) && mpc_ok[r][issue] &&
-            rank_ready[r];
-        for (int ba = 0; ba < NUM_BA; ba++) begin
-          ok_d[issue].ref_sb[r*NUM_BA+ba] = ref_2x_late_q && index_idle[r][ba]
-              && refsb_ok[r][issue][ba] && rank_ready[r];
-          ok_d[issue].pre_sb[r*NUM_BA+ba] = index_drained[r][ba] && ppd_ok[r][issue] &&
-              rank_ready[r];
+        for (int b = 0; b < BANKS_PER_SC; b++) begin
+          logic [RANK_W-1:0] r;
+          logic [  BG_W-1:0] bg;
+          logic [  BA_W-1:0] ba;
+          logic other_rd, other_wr;
+          {r, bg, ba} = BANK_IDX_W'(b);
+          other_rd = 1'b1;
+          other_wr = 1'b1;
+          for (int other = 0; other < NUM_RANKS; other++) begin
+            if (RANK_W'(other) != r) begin
+              other_rd &= rd_after_ok[other][view][issue];
+              other_wr &= wr_after_ok[other][view][issue];
+            end
+          end
+          ok.act[b] = bank_act_ok[b][view][issue] && act_bg_ok[r][view][issue][bg]
+              && act_ba_ok[r][view][issue][ba] && rank_ready[r];
+          ok.rd[b] = bank_col_ok[b][view][issue] && rd_bg_ok[r][view][issue][bg] && other_rd
+              && rank_ready[r];
+          ok.wr[b] = bank_col_ok[b][view][issue] && wr_bg_ok[r][view][issue][bg] && other_wr
+              && rtw_all && rank_ready[r];
+          ok.pre[b] = bank_pre_ok[b][view][issue] && ppd_ok[r][view][issue] && rank_ready[r];
         end
+
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          logic refsb_all;
+          refsb_all = &refsb_ok[r][view][issue];
+          ok.pre_ab[r] = rank_drained[r] && ppd_ok[r][view][issue] && rank_ready[r];
+          ok.ref_ab[r] = rank_idle[r] && refsb_all && rank_ready[r];
+          ok.sre[r] = rank_idle[r] && refsb_all && rank_ready[r];
+          ok.pde[r] = rank_ready[r];
+          ok.srx[r] = rank_common[r] && (power_next[r] == POWER_SELF);
+          ok.pdx[r] = rank_common[r] && pd_ok[r][view][issue] && (power_next[r] == POWER_DOWN);
+          ok.mrw[r] = rank_idle[r] && refsb_all && rank_ready[r];
+          ok.mpc[r] = rank_idle[r] && refsb_all && mpc_ok[r][view][issue] && rank_ready[r];
+          for (int ba = 0; ba < NUM_BA; ba++) begin
+            ok.ref_sb[r*NUM_BA+ba] = ref_2x_late_q && index_idle[r][ba]
+                && refsb_ok[r][view][issue][ba] && rank_ready[r];
+            ok.pre_sb[r*NUM_BA+ba] = index_drained[r][ba] && ppd_ok[r][view][issue]
+                && rank_ready[r];
+          end
+        end
+        ok_d[view][issue] = ok;
       end
     end
   end
@@ -336,7 +372,8 @@ module lmb_timing_sc
     end
   end
 
-  assign ok_o = ok_q;
+  assign ok_o = ok_q[VIEW_NEXT];
+  assign ok_ahead_o = ok_q[VIEW_AHEAD];
 
 `ifndef SYNTHESIS
   // Issue checks against the previous ok_o and the same-cycle rules
@@ -347,7 +384,7 @@ module lmb_timing_sc
       ok_prev_q  <= '0;
       cmd_prev_q <= '0;
     end else begin
-      ok_prev_q  <= ok_q;
+      ok_prev_q  <= ok_o;
       cmd_prev_q <= cmd_i;
     end
   end
@@ -391,7 +428,76 @@ module lmb_timing_sc
   `LMB_ASSERT(IssueSameCycle, !pair_clash, clk_i, rst_ni)
   `LMB_ASSERT(IssueAfterPrevious, bypass_missed == '0, clk_i, rst_ni)
   `LMB_ASSERT(SelfRefreshBanksClosed, self_refresh_open == '0, clk_i, rst_ni)
-  `LMB_COVER(CoverActDenied, cmd_i[0].cmd == CMD_NOP && ok_q[0].act == '0, clk_i, rst_ni)
+  `LMB_COVER(CoverActDenied, cmd_i[0].cmd == CMD_NOP && ok_o[0].act == '0, clk_i, rst_ni)
+
+  // Look-ahead against the ok_o of the cycle after. Without a command in between the two are
+  // equal, unless the limits changed and the look-ahead permitted nothing. A command can only
+  // deny more, except on its own rank, where it may open or close banks or change the power
+  // state.
+  timing_ok_pair_t ahead_prev_q;
+  logic ahead_guard_q, ahead_guard_prev_q;
+  logic ahead_live_q, ahead_prev_live_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_prev_q       <= '0;
+      ahead_guard_q      <= 1'b0;
+      ahead_guard_prev_q <= 1'b0;
+      ahead_live_q       <= 1'b0;
+      ahead_prev_live_q  <= 1'b0;
+    end else begin
+      ahead_prev_q       <= ok_ahead_o;
+      ahead_guard_q      <= limits_changed;
+      ahead_guard_prev_q <= ahead_guard_q;
+      ahead_live_q       <= 1'b1;
+      ahead_prev_live_q  <= ahead_live_q;
+    end
+  end
+
+  function automatic timing_ok_t rank_bits(logic [NUM_RANKS-1:0] ranks);
+    timing_ok_t bits;
+    bits = '0;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (ranks[r]) begin
+        bits.act[r*BANKS_PER_RANK+:BANKS_PER_RANK] = '1;
+        bits.pre[r*BANKS_PER_RANK+:BANKS_PER_RANK] = '1;
+        bits.rd[r*BANKS_PER_RANK+:BANKS_PER_RANK] = '1;
+        bits.wr[r*BANKS_PER_RANK+:BANKS_PER_RANK] = '1;
+        bits.ref_sb[r*NUM_BA+:NUM_BA] = '1;
+        bits.pre_sb[r*NUM_BA+:NUM_BA] = '1;
+        bits.pre_ab[r] = 1'b1;
+        bits.ref_ab[r] = 1'b1;
+        bits.sre[r] = 1'b1;
+        bits.srx[r] = 1'b1;
+        bits.pde[r] = 1'b1;
+        bits.pdx[r] = 1'b1;
+        bits.mrw[r] = 1'b1;
+        bits.mpc[r] = 1'b1;
+      end
+    end
+    return bits;
+  endfunction
+
+  logic [NUM_RANKS-1:0] ranks_prev;
+  logic quiet_prev;
+  timing_ok_pair_t ahead_missed, ahead_extra;
+  always_comb begin
+    ranks_prev = '0;
+    for (int slot = 0; slot < CMD_SLOTS; slot++) begin
+      if (cmd_prev_q[slot].cmd != CMD_NOP) ranks_prev[cmd_prev_q[slot].rank] = 1'b1;
+    end
+    quiet_prev   = ranks_prev == '0;
+    ahead_extra  = ahead_prev_q & ~ok_o;
+    ahead_missed = ok_o & ~ahead_prev_q & ~timing_ok_pair_t'({CMD_SLOTS{rank_bits(ranks_prev)}});
+  end
+
+  `LMB_ASSERT(AheadMatchesNext,
+              !ahead_prev_live_q || !quiet_prev || ahead_guard_prev_q || (ahead_prev_q == ok_o),
+              clk_i, rst_ni)
+  `LMB_ASSERT(AheadNoLooser, !ahead_prev_live_q || !quiet_prev || (ahead_extra == '0), clk_i,
+              rst_ni)
+  `LMB_ASSERT(AheadCoversNext, !ahead_prev_live_q || ahead_guard_prev_q || (ahead_missed == '0),
+              clk_i, rst_ni)
+  `LMB_COVER(CoverAheadGuard, ahead_guard_q, clk_i, rst_ni)
 `endif
 
 endmodule

@@ -2,7 +2,9 @@
 
 Random command streams are driven on cmd_i, and every cycle each bit of ok_o is
 compared with the checker's verdict for that command in that slot of the
-cycle after next, counting the commands up to the previous cycle."""
+cycle after next, counting the commands up to the previous cycle. Each bit of
+ok_ahead_o is compared in the same way one cycle further on, and against the
+ok_o of the cycle after."""
 
 import json
 import random
@@ -14,8 +16,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 import lmb_layout as L
-from ddr5_timing import (LIMIT_NAMES, MPC_ZQCAL_LATCH, MPC_ZQCAL_START, RESET_LIMITS,
-                         Ddr5TimingChecker)
+from ddr5_timing import (COLUMN_SPACING_MIN, COLUMN_SPACINGS, LIMIT_NAMES, MPC_ZQCAL_LATCH,
+                         MPC_ZQCAL_START, RESET_LIMITS, Ddr5TimingChecker)
 from lmb_runner import ROOT, run_sim
 
 NUM_SC, NUM_RANKS, NUM_BG, NUM_BA, SLOTS = 2, 2, 8, 4, 2
@@ -68,6 +70,75 @@ def unpack_ok(flat, sc, slot):
     return L.unpack(L.TIMING_OK, flat >> ((sc * SLOTS + slot) * OK_W))
 
 
+def bound(tck):
+    """Compare bound of a limit, as the timing document defines it."""
+    return 0 if tck <= 0 else (tck - 1) // 2
+
+
+def bounds_key(limits, mode):
+    """Everything of the settings that a permission depends on: the bound of every limit in
+    force, with the column floor, the T_RFC choice and the auto-precharge sums, and the
+    refresh mode of the DRAM."""
+    dram_2x, changing = mode
+    lim = {name: limits[name] for name in ALL_NAMES}
+    for name in COLUMN_SPACINGS:
+        lim[name] = max(lim[name], COLUMN_SPACING_MIN)
+    if changing:
+        rfc = max(lim["T_RFC1"], lim["T_RFC2"])
+    else:
+        rfc = lim["T_RFC2"] if dram_2x else lim["T_RFC1"]
+    values = [lim[name] for name in ALL_NAMES if name not in ("T_RFC1", "T_RFC2")]
+    values += [rfc, lim["T_RAS"] + lim["T_RP"], lim["T_RTP"] + lim["T_RP"],
+               lim["T_WR"] + lim["T_RP"]]
+    return tuple(bound(value) for value in values), bool(dram_2x)
+
+
+def enabled_bits(cands):
+    """Permissions that the commands of one cycle can newly give on their own rank: the
+    column commands and PRE of a bank they open, the ACT of a bank they close and the
+    commands that need idle banks, the exit from a power state, everything after the exit,
+    and MPC after a ZQCal Latch. Every other permission can only be taken away."""
+    bits = {name: 0 for name in OK_COMPARED}
+    for cand in cands:
+        if cand is None:
+            continue
+        cmd, rank, bg, ba, ap = cand
+        bank = 1 << (rank * 32 + bg * NUM_BA + ba)
+        closed = 0
+        if cmd == "ACT":
+            for name in ("rd", "wr", "pre"):
+                bits[name] |= bank
+            bits["pre_ab"] |= 1 << rank
+            bits["pre_sb"] |= 1 << (rank * NUM_BA + ba)
+        elif (cmd in ("RD", "WR") and ap) or cmd == "PRE":
+            closed = bank
+            bits["ref_sb"] |= 1 << (rank * NUM_BA + ba)
+        elif cmd == "PREAB":
+            closed = ((1 << 32) - 1) << (rank * 32)
+            bits["ref_sb"] |= ((1 << NUM_BA) - 1) << (rank * NUM_BA)
+        elif cmd == "PRESB":
+            closed = sum(1 << (rank * 32 + group * NUM_BA + ba) for group in range(NUM_BG))
+            bits["ref_sb"] |= 1 << (rank * NUM_BA + ba)
+        elif cmd == "PDE":
+            bits["pdx"] |= 1 << rank
+        elif cmd == "SRE":
+            bits["srx"] |= 1 << rank
+        elif cmd == "MPC":
+            bits["mpc"] |= 1 << rank
+        elif cmd in ("PDX", "SRX"):
+            for name in ("act", "pre", "rd", "wr"):
+                bits[name] |= ((1 << 32) - 1) << (rank * 32)
+            for name in ("ref_sb", "pre_sb"):
+                bits[name] |= ((1 << NUM_BA) - 1) << (rank * NUM_BA)
+            for name in ("pre_ab", "ref_ab", "sre", "srx", "pde", "pdx", "mrw", "mpc"):
+                bits[name] |= 1 << rank
+        if closed:
+            bits["act"] |= closed
+            for name in ("ref_ab", "sre", "mrw", "mpc"):
+                bits[name] |= 1 << rank
+    return bits
+
+
 def bank_of(index):
     return index // 32, (index // NUM_BA) % NUM_BG, index % NUM_BA
 
@@ -111,6 +182,14 @@ class TimingBench:
         self.compared = 0
         self.denials = {}
         self.issued = {}
+        # Scripted commands by (sub-channel, slot), each issued once the checker permits it
+        self.random_stream = True
+        self.forced = {}
+        self.issued_at = {}
+        self.watches = []
+        # ok_o and ok_ahead_o of the cycle before, and how often each relation was checked
+        self.last = None
+        self.relations = {"equal": 0, "guarded": 0, "commands": 0}
         self.focus = [(self.rng.randrange(NUM_RANKS), self.rng.randrange(NUM_BG),
                        self.rng.randrange(NUM_BA)) for _ in range(6)]
 
@@ -152,10 +231,12 @@ class TimingBench:
         self.model.refresh["MODE_2X"] = int(dram_2x)
         self.model.mode_changing = changing
 
-    def expected(self, sc, slot, limits, mode):
-        """ok_o fields for issue at the slot of the next cycle."""
+    def expected(self, sc, slot, limits, mode, ahead=False):
+        """ok_o fields for issue at the slot of the next cycle, or ok_ahead_o fields for the
+        cycle after. Denials are counted for ok_o only."""
         self._use_limits(limits, mode)
-        tck = 4 * (self.cycle + 1) + 2 * slot
+        tck = 4 * (self.cycle + 1 + int(ahead)) + 2 * slot
+        note = self._note if not ahead else (lambda errors: None)
         fields = {name: 0 for name in OK_COMPARED}
         for index in range(BANKS):
             rank, bg, ba = bank_of(index)
@@ -164,7 +245,7 @@ class TimingBench:
                 if not errors:
                     fields[cmd.lower()] |= 1 << index
                 else:
-                    self._note(errors)
+                    note(errors)
         for rank in range(NUM_RANKS):
             for cmd, name in (("PREAB", "pre_ab"), ("REFAB", "ref_ab"), ("SRE", "sre"),
                               ("SRX", "srx"), ("PDE", "pde"), ("PDX", "pdx"), ("MRW", "mrw"),
@@ -173,18 +254,18 @@ class TimingBench:
                 if not errors:
                     fields[name] |= 1 << rank
                 else:
-                    self._note(errors)
+                    note(errors)
             for ba in range(NUM_BA):
                 errors = self.model.violations(tck, sc, rank, "REFSB", 0, ba)
                 if not errors:
                     fields["ref_sb"] |= 1 << (rank * NUM_BA + ba)
                 else:
-                    self._note(errors)
+                    note(errors)
                 errors = self.model.violations(tck, sc, rank, "PRESB", 0, ba)
                 if not errors:
                     fields["pre_sb"] |= 1 << (rank * NUM_BA + ba)
                 else:
-                    self._note(errors)
+                    note(errors)
         return fields
 
     def _note(self, errors):
@@ -195,21 +276,131 @@ class TimingBench:
 
     def compare(self):
         flat = self.dut.ok_o.value.to_unsigned()
+        flat_ahead = self.dut.ok_ahead_o.value.to_unsigned()
         limits, mode = self.cfg_history[-3]
+        # The look-ahead uses the settings of ok_o in this cycle, and permits nothing in a
+        # cycle where they differ from those of the next ok_o
+        guard = bounds_key(limits, mode) != bounds_key(*self.cfg_history[-2])
+        seen = {"ok": {}, "ahead": {}, "guard": guard}
         for sc in range(NUM_SC):
             for slot in range(SLOTS):
                 got = unpack_ok(flat, sc, slot)
                 want = self.expected(sc, slot, limits, mode)
-                for name in OK_COMPARED:
-                    if got[name] != want[name]:
-                        diff = got[name] ^ want[name]
-                        bit = (diff & -diff).bit_length() - 1
-                        tck = 4 * (self.cycle + 1) + 2 * slot
-                        raise AssertionError(
-                            f"cycle {self.cycle} sc{sc} slot{slot} ok.{name}[{bit}]: "
-                            f"RTL {got[name] >> bit & 1}, model {want[name] >> bit & 1} "
-                            f"(tCK {tck})")
+                self._check(got, want, "ok", sc, slot, 1)
+                got_ahead = unpack_ok(flat_ahead, sc, slot)
+                if guard:
+                    want_ahead = {name: 0 for name in OK_COMPARED}
+                else:
+                    want_ahead = self.expected(sc, slot, limits, mode, ahead=True)
+                self._check(got_ahead, want_ahead, "ok_ahead", sc, slot, 2)
+                seen["ok"][sc, slot] = got
+                seen["ahead"][sc, slot] = got_ahead
+                self._watch(sc, slot, got, got_ahead, want_ahead)
                 self.compared += 1
+        self._relate(seen)
+        self.last = seen
+
+    def _check(self, got, want, port, sc, slot, later):
+        for name in OK_COMPARED:
+            if got[name] != want[name]:
+                diff = got[name] ^ want[name]
+                bit = (diff & -diff).bit_length() - 1
+                tck = 4 * (self.cycle + later) + 2 * slot
+                raise AssertionError(
+                    f"cycle {self.cycle} sc{sc} slot{slot} {port}.{name}[{bit}]: "
+                    f"RTL {got[name] >> bit & 1}, model {want[name] >> bit & 1} (tCK {tck})")
+
+    def _relate(self, seen):
+        """ok_ahead_o of the cycle before against ok_o now. Without a command in between
+        they are equal, or after a change of the settings the look-ahead is no looser. A
+        command may take permissions away, and gives new ones only as enabled_bits says."""
+        last = self.last
+        if last is None:
+            return
+        for sc in range(NUM_SC):
+            quiet = all(cand is None for cand in self.prev[sc])
+            enabled = enabled_bits(self.prev[sc])
+            for slot in range(SLOTS):
+                before, now = last["ahead"][sc, slot], seen["ok"][sc, slot]
+                for name in OK_COMPARED:
+                    if quiet and not last["guard"]:
+                        wrong = before[name] ^ now[name]
+                    elif quiet:
+                        wrong = before[name] & ~now[name]
+                    elif not last["guard"]:
+                        wrong = now[name] & ~before[name] & ~enabled[name]
+                    else:
+                        wrong = 0
+                    if wrong:
+                        bit = (wrong & -wrong).bit_length() - 1
+                        raise AssertionError(
+                            f"cycle {self.cycle} sc{sc} slot{slot} {name}[{bit}]: ok_o "
+                            f"{now[name] >> bit & 1} after ok_ahead_o {before[name] >> bit & 1}, "
+                            f"commands {self.prev[sc]}, limits changed {last['guard']}")
+                if quiet and not last["guard"]:
+                    self.relations["equal"] += 1
+                elif quiet:
+                    self.relations["guarded"] += 1
+                elif not last["guard"]:
+                    self.relations["commands"] += 1
+
+    def watch(self, name, sc, field, target, start, expect_tck=None):
+        """Record the first issue tCK that ok_ahead_o, the checker and ok_o permit for one
+        bit from cycle start on."""
+        rank, bg, ba = target
+        if field in ("act", "pre", "rd", "wr"):
+            bit = rank * 32 + bg * NUM_BA + ba
+        elif field in ("ref_sb", "pre_sb"):
+            bit = rank * NUM_BA + ba
+        else:
+            bit = rank
+        item = {"name": name, "sc": sc, "field": field, "bit": bit, "start": start,
+                "expect_tck": expect_tck, "ahead": None, "model": None, "ok": None}
+        self.watches.append(item)
+        return item
+
+    def _watch(self, sc, slot, got, got_ahead, want_ahead):
+        for item in self.watches:
+            if item["sc"] != sc or self.cycle < item["start"]:
+                continue
+            field, bit = item["field"], item["bit"]
+            for key, fields, later in (("ahead", got_ahead, 2), ("model", want_ahead, 2),
+                                       ("ok", got, 1)):
+                if item[key] is None and fields[field] >> bit & 1:
+                    item[key] = (4 * (self.cycle + later) + 2 * slot, self.cycle)
+
+    async def settle(self, item, limit=400, ok_lead=0):
+        """Run without commands until every source has permitted the watched bit, then check
+        that ok_ahead_o permits it exactly when the checker does, one cycle before ok_o, and
+        at the expected tCK. ok_lead is the number of cycles by which ok_o permits an earlier
+        issue, where the look-ahead permitted nothing after a limit change."""
+        for _ in range(limit):
+            if None not in (item["ahead"], item["model"], item["ok"]):
+                break
+            await self.step()
+        name = item["name"]
+        assert None not in (item["ahead"], item["model"], item["ok"]), f"{name}: {item}"
+        assert item["ahead"] == item["model"], f"{name}: ok_ahead_o {item['ahead']}, " \
+            f"checker {item['model']}"
+        assert item["ok"][0] == item["model"][0] - 4 * ok_lead, \
+            f"{name}: ok_o {item['ok']}, checker {item['model']}"
+        assert item["ok"][1] == item["model"][1] + 1 - ok_lead, \
+            f"{name}: ok_o {item['ok']}, checker {item['model']}"
+        if item["expect_tck"] is not None:
+            assert item["model"][0] == item["expect_tck"], \
+                f"{name}: first issue at tCK {item['model'][0]}, expected {item['expect_tck']}"
+        self.dut._log.info("%s: ok_ahead_o first permits tCK %d in cycle %d", name,
+                           *item["ahead"])
+
+    async def issue(self, sc, slot, cand, limit=400):
+        """Issue a command in the first cycle the checker permits it; returns the cycle and
+        tCK."""
+        self.forced[sc, slot] = cand
+        for _ in range(limit):
+            await self.step()
+            if (sc, slot) not in self.forced:
+                return self.issued_at.pop((sc, slot))
+        raise AssertionError(f"{cand} not permitted in {limit} cycles")
 
     def candidate(self):
         rng = self.rng
@@ -245,13 +436,16 @@ class TimingBench:
             cmd = rng.choice(("PDE", "PDX", "SRE", "SRX", "MRW", "MPC"))
         return (cmd, rank, bg, ba, ap)
 
-    def pick(self, sc, slot, chosen):
-        tck = 4 * self.cycle + 2 * slot
-        # Commands must pass every limit the RTL may still be using
+    def _use_strict(self):
+        """Commands must pass every limit the RTL may still be using."""
         window = self.cfg_history[-5:]
         strict = {name: max(limits[name] for limits, _ in window) for name in ALL_NAMES}
         self._use_limits(strict, (all(mode[0] for _, mode in window),
                                   any(mode[1] for _, mode in window)))
+
+    def pick(self, sc, slot, chosen):
+        tck = 4 * self.cycle + 2 * slot
+        self._use_strict()
         tries = 12 if self.legal else 3
         for _ in range(tries):
             cand = self.candidate()
@@ -263,6 +457,18 @@ class TimingBench:
             if not self.model.violations(tck, sc, rank, cmd, bg, ba, ap):
                 return cand
         return None
+
+    def scripted(self, sc, slot, chosen):
+        cand = self.forced[sc, slot]
+        if any(clash(prev, cand) for prev in self.prev[sc]) or clash(chosen, cand):
+            return None
+        self._use_strict()
+        cmd, rank, bg, ba, ap = cand
+        if self.model.violations(4 * self.cycle + 2 * slot, sc, rank, cmd, bg, ba, ap):
+            return None
+        del self.forced[sc, slot]
+        self.issued_at[sc, slot] = (self.cycle, 4 * self.cycle + 2 * slot)
+        return cand
 
     async def step(self):
         await FallingEdge(self.dut.clk_i)
@@ -276,7 +482,10 @@ class TimingBench:
             chosen = [None, None]
             for slot in range(SLOTS):
                 # ok_o of the first cycle out of reset permits nothing
-                if self.cycle >= 3 and self.rng.random() < 0.85:
+                if (sc, slot) in self.forced:
+                    if self.cycle >= 3:
+                        chosen[slot] = self.scripted(sc, slot, chosen[0] if slot else None)
+                elif self.random_stream and self.cycle >= 3 and self.rng.random() < 0.85:
                     chosen[slot] = self.pick(sc, slot, chosen[0] if slot else None)
                 cand = chosen[slot]
                 if cand is None:
@@ -371,7 +580,8 @@ async def limit_changes(dut):
         await bench.run(rng.randrange(150, 300))
         bench.set_limits(random_limits(rng, rng.choice((1, 2, 4))))
     await bench.run(200)
-    dut._log.info("issued %s", bench.issued)
+    dut._log.info("issued %s, look-ahead checks %s", bench.issued, bench.relations)
+    check_relations(bench)
 
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
@@ -388,7 +598,9 @@ async def swap_window(dut):
         await bench.run(rng.randrange(60, 160))
         bench.window = False
         await bench.run(rng.randrange(60, 160))
-    dut._log.info("issued %s", bench.issued)
+    dut._log.info("issued %s, look-ahead checks %s", bench.issued, bench.relations)
+    assert bench.relations["guarded"] > 0
+    check_relations(bench)
 
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
@@ -435,6 +647,147 @@ async def illegal_random(dut):
     await bench.reset()
     await bench.run(1200)
     dut._log.info("issued %s", bench.issued)
+
+
+def even(tck):
+    return tck + (tck & 1)
+
+
+async def directed_bench(dut, limits, ref_2x=False):
+    """Bench that issues only the commands a test asks for, on sub-channel 0."""
+    bench = TimingBench(dut, 1, limits, ref_2x=ref_2x)
+    bench.random_stream = False
+    await bench.reset()
+    await bench.run(4)
+    return bench
+
+
+def check_relations(bench, quiet=100):
+    """The comparison of ok_ahead_o with the next ok_o was made often enough."""
+    assert bench.relations["equal"] > quiet and bench.relations["commands"] > 0, bench.relations
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def ahead_rd_after_act(dut):
+    """RD after its ACT: ok_ahead_o permits it first for the slot that T_RCD allows."""
+    bench = await directed_bench(dut, RESET_LIMITS)
+    bank = (0, 1, 2)
+    cycle, tck = await bench.issue(0, 1, ("ACT", *bank, False))
+    item = bench.watch("T_RCD", 0, "rd", bank, cycle + 1, even(tck + RESET_LIMITS["T_RCD"]))
+    await bench.settle(item)
+    check_relations(bench, 20)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def ahead_rd_after_wr(dut):
+    """RD after a WR to the same bank group, another group and the other rank, each limit
+    with its own length."""
+    limits = dict(RESET_LIMITS, T_WTR_L=64, T_WTR_S=46, T_WTR_RANK=30)
+    bench = await directed_bench(dut, limits)
+    same, group, rank = (0, 1, 2), (0, 3, 0), (1, 2, 1)
+    for bank in (same, group, rank):
+        await bench.issue(0, 0, ("ACT", *bank, False))
+    await bench.run(40)
+    cycle, tck = await bench.issue(0, 0, ("WR", *same, False))
+    items = [bench.watch("T_WTR_L", 0, "rd", same, cycle + 1, even(tck + limits["T_WTR_L"])),
+             bench.watch("T_WTR_S", 0, "rd", group, cycle + 1, even(tck + limits["T_WTR_S"])),
+             bench.watch("T_WTR_RANK", 0, "rd", rank, cycle + 1,
+                         even(tck + limits["T_WTR_RANK"]))]
+    for item in items:
+        await bench.settle(item)
+    check_relations(bench, 20)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def ahead_wr_after_rd(dut):
+    """WR after a RD of another bank group, held by T_RTW alone."""
+    limits = dict(RESET_LIMITS, T_RTW=30)
+    bench = await directed_bench(dut, limits)
+    first, second = (0, 1, 2), (0, 3, 0)
+    for bank in (first, second):
+        await bench.issue(0, 0, ("ACT", *bank, False))
+    await bench.run(40)
+    cycle, tck = await bench.issue(0, 1, ("RD", *first, False))
+    item = bench.watch("T_RTW", 0, "wr", second, cycle + 1, even(tck + limits["T_RTW"]))
+    await bench.settle(item)
+    check_relations(bench, 20)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def ahead_after_pdx(dut):
+    """First ACT after power-down exit, held by T_XP."""
+    limits = dict(RESET_LIMITS, T_PD=10)
+    bench = await directed_bench(dut, limits)
+    await bench.issue(0, 0, ("PDE", 0, 0, 0, False))
+    cycle, tck = await bench.issue(0, 0, ("PDX", 0, 0, 0, False))
+    item = bench.watch("T_XP", 0, "act", (0, 4, 1), cycle + 1, even(tck + limits["T_XP"]))
+    await bench.settle(item)
+    check_relations(bench, 20)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def ahead_after_refab(dut):
+    """First ACT after REFab, held by T_RFC1."""
+    bench = await directed_bench(dut, RESET_LIMITS)
+    cycle, tck = await bench.issue(0, 1, ("REFAB", 1, 0, 0, False))
+    item = bench.watch("T_RFC", 0, "act", (1, 6, 3), cycle + 1,
+                       even(tck + RESET_LIMITS["T_RFC1"]))
+    await bench.settle(item)
+    check_relations(bench, 20)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def ahead_set_swap(dut):
+    """Timing-set swaps with a RD waiting on T_RCD: a longer set applies at once to an ACT
+    issued before it, a shorter one only once the window has closed."""
+    short = dict(POWER_RESET, **RESET_LIMITS)
+    short["T_RCD"] = 40
+    long = dict(short, T_RCD=80)
+    bench = await directed_bench(dut, short)
+
+    # Longer set while the RD waits
+    bank = (0, 1, 2)
+    cycle, tck = await bench.issue(0, 0, ("ACT", *bank, False))
+    await bench.run(2)
+    bench.swap(long)
+    item = bench.watch("T_RCD lengthened", 0, "rd", bank, cycle + 1, even(tck + 80))
+    await bench.settle(item)
+    await bench.run(20)
+    bench.window = False
+    await bench.run(20)
+
+    # Shorter set, the larger limit holds while the window is open
+    bench.swap(short)
+    await bench.run(4)
+    bank = (0, 3, 0)
+    cycle, tck = await bench.issue(0, 1, ("ACT", *bank, False))
+    item = bench.watch("T_RCD window", 0, "rd", bank, cycle + 1, even(tck + 80))
+    await bench.settle(item)
+    bench.window = False
+    await bench.run(4)
+
+    # Window closed, the new set alone
+    bank = (1, 5, 1)
+    cycle, tck = await bench.issue(0, 0, ("ACT", *bank, False))
+    item = bench.watch("T_RCD closed", 0, "rd", bank, cycle + 1, even(tck + 40))
+    await bench.settle(item)
+
+    # Window closed with a RD waiting. The shorter limit has passed, so ok_o permits the RD
+    # for the cycle after its limits change (3 cycles after cfg_i), and the look-ahead, which
+    # permits nothing for one cycle, one cycle later.
+    bench.swap(long)
+    await bench.run(10)
+    bench.swap(short)
+    await bench.run(4)
+    bank = (1, 7, 3)
+    cycle, tck = await bench.issue(0, 0, ("ACT", *bank, False))
+    await bench.run(8)
+    bench.window = False
+    item = bench.watch("T_RCD window closed while waiting", 0, "rd", bank, cycle + 1,
+                       4 * (bench.cycle + 5))
+    await bench.settle(item, ok_lead=1)
+    assert bench.relations["guarded"] > 0, bench.relations
+    check_relations(bench, 20)
 
 
 @cocotb.test(timeout_time=1, timeout_unit="ms")
@@ -489,6 +842,8 @@ async def column_pair_flagged(dut):
 
 TESTS_WITH_ASSERTIONS = ["reset_limits_random", "small_limits_random", "limit_changes", "swap_window",
                          "refresh_2x_random", "rank_commands_random", "constraint_coverage"]
+AHEAD_TESTS = ["ahead_rd_after_act", "ahead_rd_after_wr", "ahead_wr_after_rd", "ahead_after_pdx",
+               "ahead_after_refab", "ahead_set_swap"]
 
 
 def test_timing(capfd):
@@ -503,6 +858,11 @@ def test_timing(capfd):
                 testcase="denied_command_flagged")
     out = capfd.readouterr()
     assert "IssueSlot0Permitted" in out.out + out.err
+
+
+def test_timing_ahead():
+    run_sim(name="unit_timing", toplevel="lmb_timing", test_module="test_timing",
+            test_dir=Path(__file__).parent, filelists=["timing.f"], testcase=AHEAD_TESTS)
 
 
 def test_timing_illegal_stream():
