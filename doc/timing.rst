@@ -414,15 +414,22 @@ Results
      - Result
    * - Verilator ``-Wall`` lint and slang on ``rtl/timing.f``
      - Clean
-   * - Yosys elaboration of the whole design
-     - No latch, no combinational loop
+   * - Yosys elaboration of ``lmb_timing`` alone, with the checks of
+       ``make elab``
+     - No latch, no combinational loop, no undriven or x-driven net
    * - ``dv/unit/timing`` ``test_timing``: legal streams, swap window, rank
        commands and coverage
-     - Every ``ok_o`` bit matched the checker in every cycle, every
-       constraint bound alone at least once, T_PD, T_ZQCAL and T_ZQLAT
-       included
+     - Every ``ok_o`` and ``ok_ahead_o`` bit matched the checker in every
+       cycle, every constraint bound alone at least once, T_PD, T_ZQCAL and
+       T_ZQLAT included. The two outputs agreed in 2,730 quiet cycles of
+       ``limit_changes`` and 2,130 of ``swap_window`` (per sub-channel and
+       slot), and the look-ahead permitted nothing after 20 and 28 bound
+       changes
+   * - ``test_timing_ahead``: the six ``ahead_`` tests
+     - Every first permission as expected, and every bit matched as above
    * - ``illegal_random`` (1,200 cycles)
-     - Every ``ok_o`` bit matched
+     - Every ``ok_o`` and ``ok_ahead_o`` bit matched, and the two outputs
+       agreed
    * - ``denied_command_flagged``
      - Stopped on ``IssueSlot0Permitted`` as expected
    * - ``column_pair_flagged``
@@ -431,9 +438,14 @@ Results
      - 41 tests pass
    * - Line and branch coverage of the unit tests alone (models built with
        ``LMB_COVERAGE=1``, report of ``scripts/coverage.py``)
-     - 116 of 116 lines and 48 of 48 branches (100.0%)
+     - 131 of 131 lines and 54 of 54 branches (100.0%), ``CoverAheadGuard``
+       hit 78 times
 
-No formal proof covers the unit.
+No formal proof covers the unit. To check that the look-ahead assertions can
+fail, we ran ``small_limits_random`` once on a copy whose look-ahead permission
+stage used the small-limit bits of ``ok_o`` for the rank limits, with the
+testbench's own look-ahead checks removed. It stopped on ``AheadCoversNext``
+in its ninth cycle.
 
 Synthesis
 ---------
@@ -441,6 +453,8 @@ Synthesis
 The figures below come from ``make synth SYNTH_TOPS=lmb_timing`` (hierarchy
 kept, ABC area script, slow corner, 1818 ps memory period) unless the table
 says otherwise.
+
+Every run in the table was made before the look-ahead permissions were added.
 
 .. list-table::
    :header-rows: 1
