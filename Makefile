@@ -300,6 +300,14 @@ formal-run-%:
 GATE := $(BUILD)/gate
 TOP_NETLIST := $(BUILD)/synth/results/asap7/lmb_top/base/1_2_yosys.v
 NETLIST ?= $(TOP_NETLIST)
+
+# Reduced lmb_top for the gate-level checks. The full netlist does not fit the machine in
+# either simulator, so make synth-gate builds one with fewer write slots, read tags and
+# queue entries and a shorter initialization table, none of which the ports or the
+# testbench see. make gate-rtl runs the gls test on the RTL at the same sizes.
+GATE_SIZES := LMB_LAYOUT_SLOTS=8 LMB_LAYOUT_INIT_ENTRIES=8
+GATE_SYNTH := $(BUILD)/gate_synth
+GATE_NETLIST := $(GATE_SYNTH)/results/asap7/lmb_top/base/1_2_yosys.v
 ASAP7_CELLS ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS = $(addprefix $(ASAP7_CELLS)/,asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v \
   asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v)
@@ -314,10 +322,32 @@ GATE_TIMEOUT ?= 3600
 GATE_MEMORY_GB ?= 12
 GATE_TIME := $(shell [ -x /usr/bin/time ] && echo '/usr/bin/time -f "%e s, %M KB peak"')
 
-.PHONY: gls xcheck
+.PHONY: gls xcheck synth-gate gate-rtl
 
 $(TOP_NETLIST):
 	$(MAKE) --no-print-directory synth SYNTH_TOPS=lmb_top
+
+$(GATE_NETLIST):
+	$(MAKE) --no-print-directory synth-gate
+
+# Linted at its sizes first, like a reduced layout
+synth-gate:
+	$(call lmb_snapshot,$(GATE_SYNTH)/src)
+	LMB_ROOT=$(GATE_SYNTH)/src $(VERILATOR) --lint-only --quiet-stats -Wall $(addprefix +define+,$(GATE_SIZES)) \
+	  --top-module lmb_top $(GATE_SYNTH)/src/rtl/lint_waivers.vlt -f $(GATE_SYNTH)/src/rtl/lmb_top.f \
+	  -f $(GATE_SYNTH)/src/rtl/sim_models.f
+	LMB_ROOT=$(GATE_SYNTH)/src $(SLANG) --quiet -Werror --error-limit=0 $(addprefix -D,$(GATE_SIZES)) \
+	  --top lmb_top -f $(GATE_SYNTH)/src/rtl/lmb_top.f -f $(GATE_SYNTH)/src/rtl/sim_models.f
+	$(GATE_TIME) $(ORFS) WORK_HOME=$(GATE_SYNTH) LMB_TOP=lmb_top LMB_SRC=$(GATE_SYNTH)/src \
+	  VERILOG_DEFINES="$(addprefix -D,$(GATE_SIZES))" synth
+	@echo "synth-gate: $$(grep -c '_ASAP7_75t_R ' $(GATE_NETLIST)) standard cells in $(GATE_NETLIST)"
+
+gate-rtl:
+	@mkdir -p $(GATE)
+	ulimit -v $$(( $(GATE_MEMORY_GB) * 1024 * 1024 )); \
+	$(GATE_TIME) timeout $(GATE_TIMEOUT) $(PYTHON) dv/gate/lmb_gate.py --rtl $(addprefix --define ,$(GATE_SIZES)) \
+	  --cells $(ASAP7_CELLS) --top lmb_top --tests dv/top --module $(GLS_MODULE) --testcase $(GLS_TESTCASE) \
+	  --opt=$(GLS_OPT)
 
 gls: $(NETLIST)
 	@mkdir -p $(GATE)

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Run a cocotb test of the RTL suite on a synthesized netlist, lmb_top by default."""
+"""Run a cocotb test of the RTL suite on a synthesized netlist, lmb_top by default, or on
+the RTL at the reduced sizes of that netlist."""
 
 import argparse
 import sys
@@ -41,7 +42,9 @@ def ports_only(top, folder):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--netlist", type=Path, required=True)
+    parser.add_argument("--netlist", type=Path)
+    parser.add_argument("--rtl", action="store_true", help="run on rtl/<top>.f instead of a netlist")
+    parser.add_argument("--define", action="append", default=[], help="NAME=VALUE for the RTL build")
     parser.add_argument("--cells", type=Path, required=True, help="folder of the ASAP7 Verilog cell models")
     parser.add_argument("--top", default="lmb_top")
     parser.add_argument("--tests", type=Path, default=ROOT / "dv" / "top", help="folder of the test module")
@@ -52,8 +55,10 @@ def main():
     parser.add_argument("--opt", default="-O1", help="compiler optimization of the model")
     args = parser.parse_args()
 
-    missing = [path for path in [args.netlist] + [args.cells / name for name in CELL_MODELS]
-               if not path.is_file()]
+    if args.rtl == (args.netlist is not None):
+        sys.exit("gls: give either --netlist or --rtl")
+    wanted = [] if args.rtl else [args.netlist] + [args.cells / name for name in CELL_MODELS]
+    missing = [path for path in wanted if not path.is_file()]
     if missing:
         sys.exit(f"gls: missing {', '.join(str(path) for path in missing)}")
 
@@ -64,14 +69,23 @@ def main():
             seed = seeds(testcases[0])[0]
         except KeyError:
             seed = 1
-    name = f"gate_{args.top}"
-    sources = [args.cells / cell for cell in CELL_MODELS] + [args.netlist.resolve()]
-    build_args = ports_only(args.top, BUILD / name) + VERILATOR_ARGS + ["-CFLAGS", args.opt]
     start = time.monotonic()
-    run_sim(name, args.top, f"test_{args.module}", args.tests.resolve(), filelists=["sim_models.f"],
-            sources=sources, seed=seed, testcase=testcases, extra_env=top_env(),
-            build_args=build_args, build_jobs=args.build_jobs)
-    print(f"gls: test_{args.module} {args.testcase} seed {seed} passed on {args.netlist} "
+    if args.rtl:
+        defines = dict(define.split("=", 1) for define in args.define)
+        filelist = "lmb_top.f" if args.top == "lmb_top" else f"{args.top.removeprefix('lmb_')}.f"
+        run_sim(f"gate_rtl_{args.top}", args.top, f"test_{args.module}", args.tests.resolve(),
+                filelists=["sim_models.f", filelist], defines=defines, seed=seed, testcase=testcases,
+                extra_env=top_env(), build_jobs=args.build_jobs)
+        design = f"the RTL with {' '.join(args.define) or 'full sizes'}"
+    else:
+        name = f"gate_{args.top}"
+        sources = [args.cells / cell for cell in CELL_MODELS] + [args.netlist.resolve()]
+        build_args = ports_only(args.top, BUILD / name) + VERILATOR_ARGS + ["-CFLAGS", args.opt]
+        run_sim(name, args.top, f"test_{args.module}", args.tests.resolve(), filelists=["sim_models.f"],
+                sources=sources, seed=seed, testcase=testcases, extra_env=top_env(),
+                build_args=build_args, build_jobs=args.build_jobs)
+        design = args.netlist
+    print(f"gls: test_{args.module} {args.testcase} seed {seed} passed on {design} "
           f"in {time.monotonic() - start:.0f} s")
 
 
