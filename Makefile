@@ -189,14 +189,16 @@ ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(LMB_ROOT)/sy
 # Layout sizes
 # A unit past about 40,000 cells is laid out at a reduced size. Each define
 # sets one size in lmb_pkg, and only make pnr passes them, so the shipped and
-# tested build keeps the full sizes. lmb_pktdec, lmb_phyif and lmb_rdret have
-# no reduced size that lints clean and helps, so they run at full size.
+# tested build keeps the full sizes.
 PNR_SIZES_lmb_queues := LMB_LAYOUT_SUBCHANNELS=1 LMB_LAYOUT_SLOTS=8 LMB_LAYOUT_BANK_GROUPS=2 \
   LMB_LAYOUT_WDATA_BITS=256
 PNR_SIZES_lmb_sched := LMB_LAYOUT_SUBCHANNELS=1 LMB_LAYOUT_SLOTS=16 LMB_LAYOUT_BANK_GROUPS=2
 PNR_SIZES_lmb_timing := LMB_LAYOUT_SUBCHANNELS=1 LMB_LAYOUT_BANK_GROUPS=2
 PNR_SIZES_lmb_admit := LMB_LAYOUT_SLOTS=16 LMB_LAYOUT_BANK_GROUPS=2
 PNR_SIZES_lmb_cfg := LMB_LAYOUT_SUBCHANNELS=1 LMB_LAYOUT_SLOTS=16 LMB_LAYOUT_INIT_ENTRIES=8
+PNR_SIZES_lmb_rdret := LMB_LAYOUT_SUBCHANNELS=1 LMB_LAYOUT_SLOTS=16
+PNR_SIZES_lmb_pktdec := LMB_LAYOUT_READ_LANES=2
+PNR_SIZES_lmb_phyif := LMB_LAYOUT_SUBCHANNELS=1 LMB_LAYOUT_INIT_ENTRIES=8
 
 # Copy of the sources with one plain file list per top, macros as blackboxes
 define lmb_snapshot

@@ -39,10 +39,21 @@ module lmb_phyif_init
   logic last_entry;
   init_entry_t entry;
   logic [$clog2(TARGETS)-1:0] target;
+  logic [SC_W-1:0] target_sc;
+  logic [TARGETS-1:0] entry_targets;
   logic [TCK_W-1:0] mrd_cycles;
   dram_cmd_t command;
 
   assign entry = table_i[index_q];
+
+  // A build with one sub-channel drops the targets of the other
+  assign entry_targets = entry.targets[TARGETS-1:0];
+
+  if (NUM_SC > 1) begin : g_target_sc
+    assign target_sc = target[RANK_W+:SC_W];
+  end else begin : g_one_sc
+    assign target_sc = '0;
+  end
   assign last_entry = (index_q == IDX_W'(INIT_ENTRIES - 1));
   // Rounds up and adds a cycle for the second half of the command
   assign mrd_cycles = TCK_W'(t_mrd_i[TCK_W-1:2]) + TCK_W'(1) + TCK_W'(|t_mrd_i[1:0]);
@@ -76,8 +87,8 @@ module lmb_phyif_init
       ST_FETCH: begin
         unique case (entry.op)
           INIT_MRW, INIT_MPC: begin
-            pending_d = entry.targets;
-            state_d   = (entry.targets == '0) ? ST_GAP : ST_COMMAND;
+            pending_d = entry_targets;
+            state_d   = (entry_targets == '0) ? ST_GAP : ST_COMMAND;
             count_d   = '0;
           end
           INIT_WAIT: begin
@@ -96,7 +107,7 @@ module lmb_phyif_init
         endcase
       end
       ST_COMMAND: begin
-        cmd_o[target[1]][0] = command;
+        cmd_o[target_sc][0] = command;
         pending_d[target] = 1'b0;
         count_d = 24'(mrd_cycles);
         state_d = ST_GAP;

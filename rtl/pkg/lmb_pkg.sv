@@ -63,7 +63,11 @@ package lmb_pkg;
   localparam int unsigned DEST_W = 8;
   localparam int unsigned PKT_MIN_WORDS = 2;
   localparam int unsigned PKT_MAX_WORDS = 529;
+`ifdef LMB_LAYOUT_READ_LANES
+  localparam int unsigned RREQ_LANES = `LMB_LAYOUT_READ_LANES;
+`else
   localparam int unsigned RREQ_LANES = 4;  // read messages decoded per link cycle
+`endif
 
   // Buffers
 `ifdef LMB_LAYOUT_SLOTS

@@ -512,12 +512,13 @@ module lmb_pktdec_rd
   assign fault_o   = fault_q;
   assign err_rsp_o = err_rsp_q;
 
-  `LMB_ASSERT(a_lanes_contiguous,
-              rreq_valid_o inside {4'b0000, 4'b0001, 4'b0011, 4'b0111, 4'b1111}, clk_i, rst_ni)
-  `LMB_ASSERT(
-      a_group_lanes_contiguous,
-      !raw_valid_q || (raw_q.lane_valid inside {4'b0000, 4'b0001, 4'b0011, 4'b0111, 4'b1111}),
-      clk_i, rst_ni)
+  // Valid lanes fill from lane 0 up
+  function automatic logic low_lanes(logic [RREQ_LANES-1:0] lanes);
+    return (lanes & (lanes + RREQ_LANES'(1))) == '0;
+  endfunction
+
+  `LMB_ASSERT(a_lanes_contiguous, low_lanes(rreq_valid_o), clk_i, rst_ni)
+  `LMB_ASSERT(a_group_lanes_contiguous, !raw_valid_q || low_lanes(raw_q.lane_valid), clk_i, rst_ni)
   `LMB_ASSERT(a_verdict_per_packet, verdict_count <= group_count, clk_i, rst_ni)
   `LMB_ASSERT(a_verdict_room, verdict_push |-> verdict_ready, clk_i, rst_ni)
   `LMB_ASSERT(a_capture_in_window, capture |-> (capture_at < avail), clk_i, rst_ni)
@@ -526,7 +527,7 @@ module lmb_pktdec_rd
                      clk_i, rst_ni)
   `LMB_ASSERT_KNOWN(a_rreq_valid_known, rreq_valid_o, clk_i, rst_ni)
   `LMB_ASSERT_KNOWN(a_rreq_ready_known, rreq_ready_i, clk_i, rst_ni)
-  `LMB_COVER(c_four_lanes, rreq_valid_o == 4'b1111 && rreq_ready_i, clk_i, rst_ni)
+  `LMB_COVER(c_all_lanes, (&rreq_valid_o) && rreq_ready_i, clk_i, rst_ni)
   `LMB_COVER(c_half_word, state_q == RD_BODY && half_q, clk_i, rst_ni)
 
 endmodule

@@ -74,9 +74,15 @@ module lmb_rdret (
   dram_addr_t [NUM_SC-1:0] burst_daddr;
   logic [NUM_SC-1:0] evt_valid;
   event_t [NUM_SC-1:0] evt_in;
+  logic [NUM_SC-1:0] burst_two, burst_poison;
+  logic [NUM_SC-1:0][1:0][SECTOR_W-1:0] burst_data;
   logic [NUM_SC-1:0] lane_valid;
   burst_t [NUM_SC-1:0] lane;
   logic [NUM_SC-1:0] lane_ready;
+  logic [NUM_SC-1:0][TAG_W-1:0] lane_tag;
+  logic [NUM_SC-1:0][SECT_W-1:0] lane_sect;
+  logic [NUM_SC-1:0] lane_two, lane_poison;
+  logic [NUM_SC-1:0][1:0][SECTOR_W-1:0] lane_data;
 
   for (genvar sc = 0; sc < NUM_SC; sc++) begin : g_sc
     lmb_rdret_capture #(
@@ -101,7 +107,10 @@ module lmb_rdret (
         .evt_daddr_o   (evt_in[sc].daddr)
     );
 
-    assign host_valid[sc]  = burst_valid[sc] && !burst_scrub[sc];
+    assign burst_two[sc]    = burst[sc].two;
+    assign burst_poison[sc] = burst[sc].poison;
+    assign burst_data[sc]   = burst[sc].data;
+    assign host_valid[sc]   = burst_valid[sc] && !burst_scrub[sc];
     assign scrub_valid[sc] = burst_valid[sc] && burst_scrub[sc];
 
     // Column commands are 8 tCK apart, so a sub-channel sends at most one burst
@@ -125,6 +134,12 @@ module lmb_rdret (
         .rd_data_o (lane[sc])
     );
     /* verilator lint_on PINCONNECTEMPTY */
+
+    assign lane_tag[sc]    = lane[sc].tag;
+    assign lane_sect[sc]   = lane[sc].sect;
+    assign lane_two[sc]    = lane[sc].two;
+    assign lane_poison[sc] = lane[sc].poison;
+    assign lane_data[sc]   = lane[sc].data;
 
     `LMB_ASSERT(a_lane_room, host_valid[sc] |-> burst_ready[sc], clk_mem_i, rst_mem_ni)
   end
@@ -210,11 +225,11 @@ module lmb_rdret (
       .rst_ni        (rst_link_ni),
       .lane_valid_i  (lane_valid),
       .lane_ready_o  (lane_ready),
-      .lane_tag_i    ({lane[1].tag, lane[0].tag}),
-      .lane_sect_i   ({lane[1].sect, lane[0].sect}),
-      .lane_two_i    ({lane[1].two, lane[0].two}),
-      .lane_poison_i ({lane[1].poison, lane[0].poison}),
-      .lane_data_i   ({lane[1].data, lane[0].data}),
+      .lane_tag_i    (lane_tag),
+      .lane_sect_i   (lane_sect),
+      .lane_two_i    (lane_two),
+      .lane_poison_i (lane_poison),
+      .lane_data_i   (lane_data),
       .fwd_valid_i   (fwd_out_valid),
       .fwd_ready_o   (fwd_out_ready),
       .fwd_i         (fwd_out),
@@ -348,11 +363,11 @@ module lmb_rdret (
       .clk_i        (clk_mem_i),
       .rst_ni       (rst_mem_ni),
       .burst_valid_i(scrub_valid),
-      .burst_two_i  ({burst[1].two, burst[0].two}),
+      .burst_two_i  (burst_two),
       .burst_ce_i   (burst_ce),
-      .burst_ue_i   ({burst[1].poison, burst[0].poison}),
+      .burst_ue_i   (burst_poison),
       .burst_daddr_i(burst_daddr),
-      .burst_data_i ({burst[1].data, burst[0].data}),
+      .burst_data_i (burst_data),
       .done_o       (scrub_done_o),
       .evt_o        (scrub_evt_o),
       .data_valid_o (scrub_data_valid_o),

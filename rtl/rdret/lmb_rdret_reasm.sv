@@ -49,8 +49,6 @@ module lmb_rdret_reasm
   // Take the lanes whose banks do not overlap, the lane that lost last time first
   logic [NUM_SC-1:0][SECTORS-1:0] lane_banks;
   logic [SECTORS-1:0] fwd_banks, taken;
-  logic turn_q;
-  logic first;
 
   always_comb begin
     for (int sc = 0; sc < NUM_SC; sc++) begin
@@ -60,19 +58,39 @@ module lmb_rdret_reasm
     end
     fwd_banks = '0;
     fwd_banks[fwd_i.sect] = fwd_valid_i;
-    first = turn_q;
-    lane_ready_o = '0;
-    lane_ready_o[first] = lane_valid_i[first];
-    lane_ready_o[!first] = lane_valid_i[!first] &&
-        !(lane_valid_i[first] && |(lane_banks[first] & lane_banks[!first]));
-    taken = (lane_ready_o[0] ? lane_banks[0] : '0) | (lane_ready_o[1] ? lane_banks[1] : '0);
+  end
+
+  always_comb begin
+    taken = '0;
+    for (int sc = 0; sc < NUM_SC; sc++) begin
+      if (lane_ready_o[sc]) taken |= lane_banks[sc];
+    end
     fwd_ready_o = fwd_valid_i && !(|(taken & fwd_banks));
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) turn_q <= 1'b0;
-    else if (lane_valid_i[turn_q] && lane_valid_i[!turn_q] && !lane_ready_o[!turn_q])
-      turn_q <= !turn_q;
+  if (NUM_SC == 1) begin : g_one_lane
+    assign lane_ready_o = lane_valid_i;
+  end else begin : g_two_lanes
+    logic turn_q;
+    logic first;
+
+    always_comb begin
+      first = turn_q;
+      lane_ready_o = '0;
+      lane_ready_o[first] = lane_valid_i[first];
+      lane_ready_o[!first] = lane_valid_i[!first] &&
+          !(lane_valid_i[first] && |(lane_banks[first] & lane_banks[!first]));
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) turn_q <= 1'b0;
+      else if (lane_valid_i[turn_q] && lane_valid_i[!turn_q] && !lane_ready_o[!turn_q])
+        turn_q <= !turn_q;
+    end
+
+    `LMB_ASSERT(a_lane_banks_disjoint,
+                !(lane_ready_o[0] && lane_ready_o[1] && |(lane_banks[0] & lane_banks[1])), clk_i,
+                rst_ni)
   end
 
   // Sector banks
@@ -129,24 +147,32 @@ module lmb_rdret_reasm
   assign done_take = done_valid_o && done_ready_i;
   assign pick_take = pick_found && (!pick_valid_q || done_take);
 
-  logic [NUM_TAGS-1:0] info_d, poison_d, complete_d;
+  logic [NUM_TAGS-1:0] info_d, poison_d, complete_d, lane_hit;
   logic [NUM_TAGS-1:0][CNT_W-1:0] count_d;
 
   always_comb begin
     for (int t = 0; t < NUM_TAGS; t++) begin
-      logic hit0, hit1, hit_fwd, clear, record;
+      logic hit_fwd, clear, record, lane_poison;
       logic [SIZE_W-1:0] size;
-      hit0 = lane_ready_o[0] && (lane_tag_i[0] == TAG_W'(t));
-      hit1 = lane_ready_o[1] && (lane_tag_i[1] == TAG_W'(t));
+      logic [ CNT_W-1:0] count;
+      count = count_q[t];
+      lane_hit[t] = 1'b0;
+      lane_poison = 1'b0;
+      for (int sc = 0; sc < NUM_SC; sc++) begin
+        logic hit;
+        hit   = lane_ready_o[sc] && (lane_tag_i[sc] == TAG_W'(t));
+        count = count + (hit ? (lane_two_i[sc] ? 4'd2 : 4'd1) : 4'd0);
+        lane_hit[t] |= hit;
+        lane_poison |= hit && lane_poison_i[sc];
+      end
       hit_fwd = fwd_ready_o && (fwd_i.tag == TAG_W'(t));
       clear = clear_q && (pick_tag_q == TAG_W'(t));
       record = info_valid_i && (info_i.tag == TAG_W'(t));
       size = record ? info_i.size_m1 : size_q[t];
-      count_d[t] = clear ? '0 : count_q[t] + (hit0 ? (lane_two_i[0] ? 4'd2 : 4'd1) : 4'd0) +
-          (hit1 ? (lane_two_i[1] ? 4'd2 : 4'd1) : 4'd0) + CNT_W'(hit_fwd);
+      count_d[t] = clear ? '0 : count + CNT_W'(hit_fwd);
       info_d[t] = !clear && (info_q[t] || record);
       complete_d[t] = info_d[t] && (count_d[t] == ({1'b0, size} + 1'b1));
-      if ((hit0 && lane_poison_i[0]) || (hit1 && lane_poison_i[1])) poison_d[t] = 1'b1;
+      if (lane_poison) poison_d[t] = 1'b1;
       else if (done_take && pick_tag_q == TAG_W'(t)) poison_d[t] = 1'b0;
       else poison_d[t] = poison_q[t];
     end
@@ -242,9 +268,6 @@ module lmb_rdret_reasm
   `LMB_ASSERT_STABLE(a_done_stable, done_valid_o, done_ready_i, {
                      done_tag_o, done_id_o, done_sect_o, done_size_m1_o, done_poison_o}, clk_i,
                      rst_ni)
-  `LMB_ASSERT(a_lane_banks_disjoint,
-              !(lane_ready_o[0] && lane_ready_o[1] && |(lane_banks[0] & lane_banks[1])), clk_i,
-              rst_ni)
   `LMB_ASSERT(a_one_lane_moves, |lane_valid_i |-> |lane_ready_o, clk_i, rst_ni)
   `LMB_ASSERT(a_fwd_clean, fwd_valid_i |-> !fwd_i.poison, clk_i, rst_ni)
   `LMB_ASSERT(a_pick_fresh, (pick_take && pick_valid_q) |-> (pick_tag != pick_tag_q), clk_i, rst_ni)
@@ -261,9 +284,7 @@ module lmb_rdret_reasm
                 rst_ni)
     `LMB_ASSERT(a_no_sector_when_picked,
                 (pick_valid_q && pick_tag_q == TAG_W'(t)) |->
-                !((lane_ready_o[0] && lane_tag_i[0] == TAG_W'(t)) ||
-                  (lane_ready_o[1] && lane_tag_i[1] == TAG_W'(t)) ||
-                  (fwd_ready_o && fwd_i.tag == TAG_W'(t))),
+                !(lane_hit[t] || (fwd_ready_o && fwd_i.tag == TAG_W'(t))),
                 clk_i, rst_ni)
   end
 

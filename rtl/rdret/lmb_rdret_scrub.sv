@@ -32,7 +32,12 @@ module lmb_rdret_scrub
   logic sc;
   logic any, ce, ue;
 
-  assign sc  = burst_valid_i[1];
+  if (NUM_SC > 1) begin : g_pick
+    assign sc = burst_valid_i[1];
+  end else begin : g_single
+    assign sc = 1'b0;
+  end
+
   assign any = |burst_valid_i;
   assign ue  = burst_ue_i[sc];
   assign ce  = burst_ce_i[sc] && !ue;
