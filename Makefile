@@ -332,7 +332,8 @@ $(TOP_NETLIST):
 $(GATE_NETLIST):
 	$(MAKE) --no-print-directory synth-gate
 
-# Linted at its sizes first, like a reduced layout
+# Linted at its sizes first, like a reduced layout. Only the Yosys netlist is needed, so
+# the flow stops before it builds its database.
 synth-gate:
 	$(call lmb_snapshot,$(GATE_SYNTH)/src)
 	LMB_ROOT=$(GATE_SYNTH)/src $(VERILATOR) --lint-only --quiet-stats -Wall $(addprefix +define+,$(GATE_SIZES)) \
@@ -341,7 +342,7 @@ synth-gate:
 	LMB_ROOT=$(GATE_SYNTH)/src $(SLANG) --quiet -Werror --error-limit=0 $(addprefix -D,$(GATE_SIZES)) \
 	  --top lmb_top -f $(GATE_SYNTH)/src/rtl/lmb_top.f -f $(GATE_SYNTH)/src/rtl/sim_models.f
 	$(GATE_TIME) $(ORFS) WORK_HOME=$(GATE_SYNTH) LMB_TOP=lmb_top LMB_SRC=$(GATE_SYNTH)/src \
-	  VERILOG_DEFINES="$(addprefix -D,$(GATE_SIZES))" synth
+	  VERILOG_DEFINES="$(addprefix -D,$(GATE_SIZES))" $(GATE_NETLIST)
 	@echo "synth-gate: $$(grep -c '_ASAP7_75t_R ' $(GATE_NETLIST)) standard cells in $(GATE_NETLIST)"
 
 gate-rtl:
