@@ -324,7 +324,7 @@ GATE_TIMEOUT ?= 3600
 GATE_MEMORY_GB ?= 12
 GATE_TIME := $(shell [ -x /usr/bin/time ] && echo '/usr/bin/time -f "%e s, %M KB peak"')
 
-.PHONY: gls xcheck synth-gate gate-rtl
+.PHONY: gls xcheck xcheck-compile synth-gate gate-rtl
 
 $(TOP_NETLIST):
 	$(MAKE) --no-print-directory synth SYNTH_TOPS=lmb_top
@@ -361,17 +361,26 @@ gls: $(NETLIST)
 # The compiler's warnings about the specify blocks of the cell models stay in the
 # compile log. Compile and run are held to GATE_MEMORY_GB of address space, because
 # Icarus needs about 14 KB per cell to compile and Verilator more, and an unbounded run
-# of the whole design would crowd out every other job on the machine.
-xcheck: $(NETLIST)
+# of the whole design would crowd out every other job on the machine. The simulation is
+# compiled once per netlist, and make xcheck-compile compiles it alone, because the
+# compile needs about three times the memory of the run.
+XCHECK_VVP = $(GATE)/xcheck_$(shell echo $(abspath $(NETLIST)) | md5sum | cut -c1-8).vvp
+
+$(XCHECK_VVP): $(NETLIST) dv/gate/tb_xcheck.sv
 	@mkdir -p $(GATE)
 	@echo "xcheck: compiling $(NETLIST)"; ulimit -v $$(( $(GATE_MEMORY_GB) * 1024 * 1024 )); \
-	$(GATE_TIME) timeout $(GATE_TIMEOUT) $(IVERILOG) -g2012 -o $(GATE)/xcheck.vvp -s tb_xcheck \
+	$(GATE_TIME) timeout $(GATE_TIMEOUT) $(IVERILOG) -g2012 -o $@ -s tb_xcheck \
 	  dv/gate/tb_xcheck.sv $(NETLIST) $$(sed 's#$${LMB_ROOT}#$(LMB_ROOT)#' rtl/sim_models.f) $(CELL_MODELS) \
 	  > $(GATE)/xcheck_compile.log 2>&1; rc=$$?; \
-	if [ $$rc -ne 0 ]; then tail -5 $(GATE)/xcheck_compile.log; \
+	if [ $$rc -ne 0 ]; then rm -f $@; tail -5 $(GATE)/xcheck_compile.log; \
 	  echo "xcheck: FAIL, the netlist does not compile (exit $$rc), log in $(GATE)/xcheck_compile.log"; exit 1; fi; \
-	tail -1 $(GATE)/xcheck_compile.log; \
-	$(GATE_TIME) timeout $(GATE_TIMEOUT) $(VVP) -n $(GATE)/xcheck.vvp > $(GATE)/xcheck.log 2>&1; rc=$$?; \
+	tail -1 $(GATE)/xcheck_compile.log
+
+xcheck-compile: $(XCHECK_VVP)
+
+xcheck: $(XCHECK_VVP)
+	@ulimit -v $$(( $(GATE_MEMORY_GB) * 1024 * 1024 )); \
+	$(GATE_TIME) timeout $(GATE_TIMEOUT) $(VVP) -n $(XCHECK_VVP) > $(GATE)/xcheck.log 2>&1; rc=$$?; \
 	grep -E "^xcheck:|s, [0-9]+ KB peak" $(GATE)/xcheck.log; \
 	if [ $$rc -eq 124 ]; then echo "xcheck: FAIL, stopped after $(GATE_TIMEOUT) s"; exit 1; fi; \
 	if [ $$rc -ne 0 ] || ! grep -q "^xcheck: PASS" $(GATE)/xcheck.log; then \
