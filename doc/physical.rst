@@ -115,7 +115,9 @@ Macro                    Ports        Used by
 ======================== ============ ====================================================
 
 The wrappers of depth 64 and 128 are instantiated in ``lmb_link_rxbuf`` and
-``lmb_rdret_reasm``. Note that the platform's Verilog stubs of the register
+``lmb_rdret_reasm``. A wrapper of a smaller depth, which only the reduced
+builds of `Layout`_ and `Gate-level checks`_ have, uses the low rows of a
+64-row macro. Note that the platform's Verilog stubs of the register
 files name their pins differently from the LEF and Liberty views, so synthesis
 reads ``syn/macros_bb.v`` instead. The flow also blackboxes every cell of
 ``ADDITIONAL_LIBS``.
@@ -832,11 +834,13 @@ Define                           Effect
 ``LMB_LAYOUT_SLOTS=n``           n write slots and n entries per queue, 2n read tags
 ``LMB_LAYOUT_INIT_ENTRIES=8``    eight entries of the initialization table
 ``LMB_LAYOUT_WDATA_BITS=256``    256-bit entries in the write-data crossing
+``LMB_LAYOUT_READ_LANES=2``      two read lanes in the packet decoder (``RREQ_LANES``)
 ================================ ===================================================
 
 The cell counts at layout size below are those of the synthesized netlist
 (the flow's synthesis with the defines, ``synth_stat.txt``). Layout adds
-buffers, hold cells and tap cells to them.
+buffers, hold cells and tap cells to them. The three units whose sizes are new
+in this version have not been synthesized at those sizes yet.
 
 .. list-table::
    :header-rows: 1
@@ -868,16 +872,16 @@ buffers, hold cells and tap cells to them.
      - 44,159
    * - ``lmb_rdret``
      - 158,658
-     - none (see below)
-     - 158,658
+     - ``SUBCHANNELS=1``, ``SLOTS=16``
+     - not measured
    * - ``lmb_pktdec``
      - 77,413
-     - none (see below)
-     - 77,413
+     - ``READ_LANES=2``
+     - not measured
    * - ``lmb_phyif``
      - 52,967
-     - none (see below)
-     - 52,967
+     - ``SUBCHANNELS=1``, ``INIT_ENTRIES=8``
+     - not measured
    * - ``lmb_wdata``
      - 32,051
      - none
@@ -902,22 +906,30 @@ A reduced layout places and routes the same logic at a smaller fan-out, so it
 does not show every full-size problem. For example, each limit bit of
 ``lmb_timing`` drives 16 bank trackers at layout size instead of 64.
 
-Three units cannot reach 40,000 cells through the package alone.
+Three units needed small RTL changes before they would build smaller. None
+of them changes the logic at full size, and the unit tests of all three pass
+on the changed RTL.
 
-- ``lmb_rdret`` is made of fixed-size parts: the two sub-channel crossings
-  and read captures (77,000 cells together), the packer and the
-  reassembly. Halving the tags (``SLOTS=32``) still leaves 146,216 cells, and
-  one sub-channel does not lint, because the reassembly names sub-channel 1
-  by constant. It is laid out at full size, which the machine's memory is
-  not expected to allow.
-- ``lmb_pktdec`` scales with the flit width and its four read lanes. The
-  lane count is a package parameter, but two assertions of
-  ``lmb_pktdec_rd`` spell out four lanes in literals, so a smaller count does
-  not lint. It is laid out at full size.
+- ``lmb_rdret`` is made of fixed-size parts per sub-channel (a crossing and a
+  read capture each, 77,000 cells for the two), the packer and the
+  reassembly, so it shrinks with the sub-channels. The reassembly named
+  sub-channel 1 by constant. It now counts the sectors of every lane in a
+  loop and arbitrates between two lanes only when there are two. Halving the
+  tags alone (``SLOTS=32``) had left 146,216 cells.
+- ``lmb_pktdec`` scales with the flit width and its read lanes. The lane
+  count is now set by ``LMB_LAYOUT_READ_LANES``, and the two assertions of
+  ``lmb_pktdec_rd`` that spelled out four lanes check that the valid lanes
+  fill from lane 0 up, for any count.
 - ``lmb_phyif`` is almost all beat timelines of the two sub-channels (24,000
-  cells each), and the initialization sequencer takes the sub-channel from a
-  fixed bit of its four target bits, so one sub-channel does not lint. Eight
-  table entries save only 742 cells. It is laid out at full size.
+  cells each). The initialization sequencer took the sub-channel from a fixed
+  bit of its four target bits. It now takes it from the index of the target,
+  and a build with one sub-channel drops the targets of the other.
+
+Each reduced build lints clean with Verilator ``-Wall`` and slang. From the
+parts above we expect ``lmb_phyif`` near half its size, and ``lmb_rdret``
+still well above 40,000 cells, because its packer and the capture of the
+remaining sub-channel do not scale with any package size. The first layout
+run of each will give the real counts.
 
 ``lmb_cfg`` stays a little above 40,000 cells, because its bank-group map
 registers are written out for three bank-group bits, so ``BANK_GROUPS`` is
@@ -991,11 +1003,12 @@ What has not been run
 - Synthesis of the whole design with the electrical repair before timing.
 - A finished layout of any unit of this version. The full-size ``lmb_link``
   was stopped in detailed routing and a trial of ``lmb_refresh`` did not
-  finish (see `Layout results`_). ``lmb_rdret``, ``lmb_pktdec`` and ``lmb_phyif``
-  have no reduced size below 40,000 cells, and at full size ``lmb_rdret`` is
-  expected to need more memory than the machine has.
+  finish (see `Layout results`_). The reduced sizes of ``lmb_rdret``,
+  ``lmb_pktdec`` and ``lmb_phyif`` have not been synthesized, so their cell
+  counts at layout size are not known.
 - The gate-level checks that sign-off also asks for (a top-level test on the
-  synthesized netlist and reset from X in Icarus).
+  synthesized netlist and reset from X in Icarus), and the synthesis of the
+  reduced netlist they are meant to run on (see `Gate-level results`_).
 
 OpenSTA warns (``STA-1111``) that a few XOR and XNOR arcs of the FF libraries
 have no match in the SS libraries, which come from an older release of the
@@ -1004,12 +1017,14 @@ cell library. We have not checked how the fast corner times those arcs.
 Gate-level checks
 -----------------
 
-Two checks run on the netlist of ``lmb_top`` that ``make synth`` writes
-(``1_2_yosys.v`` under ``build/synth/results/asap7/lmb_top/base``). Neither is
-part of ``make ci``, and like ``make synth`` they are started by hand. When
-the netlist is missing, both targets call ``make synth`` first, which takes
-over an hour for the whole design. ``NETLIST`` points them at another
-netlist, for example one from another build folder.
+Two checks run on a synthesized netlist of ``lmb_top``, by default the one
+that ``make synth`` writes (``1_2_yosys.v`` under
+``build/synth/results/asap7/lmb_top/base``). Neither is part of ``make ci``,
+and like ``make synth`` they are started by hand. When the netlist is
+missing, both targets call ``make synth`` first, which takes over an hour for
+the whole design. ``NETLIST`` points them at another netlist, for example the
+reduced one of `Reduced netlist`_:
+``make xcheck NETLIST=build/gate_synth/results/asap7/lmb_top/base/1_2_yosys.v``.
 
 ========== ========== ============================================== ===========================
 Target     Simulator  Runs                                           Passes when
@@ -1032,7 +1047,42 @@ runner that the RTL tests use, in place of ``rtl/lmb_top.f``. Another test of
 ``GLS_TESTS`` the same target runs a unit test on a unit netlist, which is how
 we brought it up (see `Gate-level results`_). Both targets stop
 after ``GATE_TIMEOUT`` (3600 s) and are held to ``GATE_MEMORY_GB`` (12 GB)
-of address space, and a run that hits either limit fails.
+of address space, and a run that hits either limit fails. ``make xcheck``
+compiles the simulation once per netlist, and ``make xcheck-compile`` runs
+only that compile, which needs about three times the memory of the run.
+
+Reduced netlist
+~~~~~~~~~~~~~~~
+
+The full netlist fits the machine in neither simulator (see
+`Cost of the simulation`_), so ``make synth-gate`` synthesizes a smaller
+``lmb_top`` for the two checks, into ``build/gate_synth``, with two of the
+layout defines.
+
+================================ =================================================
+Define                           Effect
+================================ =================================================
+``LMB_LAYOUT_SLOTS=8``           8 write slots, 16 read tags and 8 entries per
+                                 queue, instead of 64, 128 and 64
+``LMB_LAYOUT_INIT_ENTRIES=8``    eight entries of the initialization table
+                                 instead of 32
+================================ =================================================
+
+Neither changes a port, a register address or the address map, and the
+testbench's initialization table has eight entries, so the top-level
+testbench and the reference model run on this build unchanged. The host sees
+only fewer requests in flight. The sub-channels and bank groups stay at full
+size, because they change the PHY ports and the address map that the
+testbench programs. Like a reduced layout, ``make synth-gate`` lints the build
+at its sizes before it synthesizes it, and it stops at the Yosys netlist.
+
+``make gate-rtl`` runs the test of ``make gls`` (``GLS_MODULE``,
+``GLS_TESTCASE``) on the RTL at the same sizes, so that a failure on the
+netlist can be told from a failure of the sizes. Note that at 8 slots the
+write-queue watermarks are compared at the width of the queue count, so
+their reset values of 8 and 24 both read as 8, a full queue, and a drain
+towards the low watermark ends after one cycle. Writes still go out whenever
+no read is ready or a slot starves.
 
 Cell models
 ~~~~~~~~~~~
@@ -1165,11 +1215,31 @@ the netlist changes nothing. Flattening the combinational cells into
 assignments with Yosys saves only 13 % at ``lmb_cfg``, because the flops
 keep their own scopes, so the checks keep the cell models as they are.
 
+Verilator did not get smaller either. On the ``lmb_refresh`` netlist it
+peaked at 348 MB as the target runs it, 400 MB without inlining
+(``-fno-inline``), 560 MB without optimization (``-O0``) and 348 MB with its
+two sub-channel blocks verilated on their own (``hier_block``). Its own
+statistics show 118 MB once the cell libraries and the netlist are parsed, and
+about 19 KB per cell more in the steps that copy each cell instance into the
+scopes of the design (inlining, linking and scoping).
+
+The reduced netlist of `Reduced netlist`_ keeps at full size the units that
+do not scale with its two defines. ``lmb_timing``, ``lmb_cfg``,
+``lmb_pktdec``, ``lmb_phyif``, ``lmb_link`` and ``lmb_refresh`` alone come to
+about 447,000 cells at the counts of `Layout`_, and the read captures and
+crossings of ``lmb_rdret`` to 77,000 more, so we expect well over 520,000
+cells. At the rates above that is about 7 GB for the Icarus compile, 2.8 GB
+for its run and 14 GB for Verilator, which is again over the 12 GB of
+``make gls``. A netlist that fits Verilator needs one sub-channel or fewer
+bank groups as well, and both change what the testbench sees (the PHY ports
+and the address map that it programs).
+
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
 Runs of 2026-12-21 on the shared machine. The unit netlist is that of
-``make synth SYNTH_TOPS=lmb_refresh`` of the same sources.
+``make synth SYNTH_TOPS=lmb_refresh`` of the same sources. The runs of
+``make gate-rtl`` are of the RTL at the sizes of `Reduced netlist`_.
 
 .. list-table::
    :header-rows: 1
@@ -1187,10 +1257,28 @@ Runs of 2026-12-21 on the shared machine. The unit netlist is that of
        ``traffic_q`` tied high
      - ``lmb_refresh`` with one pin changed
      - all five fail (``setup_done not within 300 cycles``), 38 s
+   * - ``make gate-rtl`` (``random_data``, seed 1)
+     - none, RTL with ``SLOTS=8``, ``INIT_ENTRIES=8``
+     - passes, 500 requests and 500 responses checked against the reference
+       model, 7,029 ns simulated (3,866 memory cycles) in 9 s, 260 s with
+       the build, 0.70 GB peak
+   * - ``make gate-rtl GLS_TESTCASE=random_data_backpressure`` (seed 5)
+     - none, RTL with ``SLOTS=8``, ``INIT_ENTRIES=8``
+     - fails at 14,184 ns on the assertion ``a_tag_cand_seen`` of
+       ``lmb_admit``: a read reached the compare stage with no free read tag
+       to take
 
-Neither target has run on a netlist of ``lmb_top``. The whole-design
-synthesis of these sources was still in its ABC mapping when the runs above
-were made, and at the rates of `Cost of the simulation`_ neither simulator
-fits the whole design in 12 GB. So ``make xcheck`` has not yet reset any
-netlist of ``lmb_top`` from X, and the release gate's two gate-level checks
-are not met.
+The failure of ``random_data_backpressure`` is not understood yet. Our best
+reading is that the take stage admits a scrub read without checking for a
+free tag, because a scrub read needs none, while ``a_tag_cand_seen``
+expects a candidate tag for every read. With 16 tags all of them can be busy
+while responses are held back, and at full size that needs 128 busy tags.
+We have not confirmed this with a trace, nor checked whether a full-size run
+can reach it.
+
+Neither target has run on a netlist of ``lmb_top``. ``make synth-gate`` has
+not been run yet, because the machine was taken by whole-design synthesis
+runs, and at the rates of `Cost of the simulation`_ neither simulator fits
+the full design in 12 GB. So ``make xcheck`` has not yet reset any netlist of
+``lmb_top`` from X, and the release gate's two gate-level checks are not
+met.

@@ -149,6 +149,8 @@ pnr` the layout of every unit in `PNR_TOPS` one after the other (the larger
 units at the reduced sizes of doc/physical.rst), `make pnr-table` the table of
 layout results in doc/physical.rst, `make gls` a top-level test on the
 synthesized netlist and `make xcheck` a reset of the netlist from X in Icarus.
+`make synth-gate` builds the reduced `lmb_top` netlist that these two can run
+on (doc/physical.rst, Gate-level checks).
 
 ## Known issues
 
@@ -190,9 +192,10 @@ built or a weakness that was found, with its reason.
 | Coverage counts of early returns | Verilator does not count a branch or case item whose only statement is `return`, so the timing and refresh functions were rewritten to return once, at the end (proved equivalent with Yosys), and their totals differ from earlier runs. |
 | Mode write after self-refresh exit in 2x mode | The specification makes the mode write the first command after SRX, so no refresh can pair the counts first, and the 2x refresh counts can be odd at that write. The DDR5 pairing rule was not checked for this case. |
 | Layout not finished for any unit | The full-size `lmb_link` (31,437 cells) passed placement, clock tree synthesis and global routing with the port delays taken from the register clock pins (doc/physical.rst, Constraints), and was stopped 70% through the first detailed-routing iteration with 2,914 violations left, because its 12 GB of memory were needed by other builds. No other unit of this version was laid out to the end, and the layout table is empty. |
-| Units laid out at full size above 40,000 cells | `lmb_rdret` (158,658 cells), `lmb_pktdec` (77,413) and `lmb_phyif` (52,967) have no package size that lints clean below 40,000 cells: the reassembly names sub-channel 1 by constant, two `lmb_pktdec_rd` assertions spell out four lanes, and the initialization sequencer takes the sub-channel from a fixed bit. `lmb_cfg` stays at 44,159 cells, because its bank-group map registers are written for three bits. `lmb_rdret` is not expected to fit in the machine at full size. |
+| Layout sizes of three units not measured | `lmb_rdret` (158,658 cells at full size), `lmb_pktdec` (77,413) and `lmb_phyif` (52,967) now build at reduced sizes that lint clean (one sub-channel and 16 slots, two read lanes, one sub-channel and eight table entries), but they have not been synthesized at those sizes, so their cell counts are not known. `lmb_rdret` is expected to stay well above 40,000 cells, because its packer and the remaining read capture do not scale with any package size. `lmb_cfg` stays at 44,159 cells, because its bank-group map registers are written for three bits. |
 | Reduced layouts miss full-size fan-out | At layout size a limit bit of `lmb_timing` drives 16 bank trackers instead of 64, so a reduced layout does not show every full-size path. |
-| Gate-level checks not run on lmb_top | `make gls` and `make xcheck` pass and fail as they should on unit netlists (five `lmb_refresh` unit tests pass on its netlist and fail with one flop input tied), but neither has run on the whole design. From the cost per cell measured on units, Verilator needs about 38 GB for the 1.4 million-cell netlist and Icarus about 19 GB to compile it, over the 12 GB limit of the targets, and no reduced-size netlist of `lmb_top` has been built. |
+| Gate-level checks not run on lmb_top | `make gls` and `make xcheck` pass and fail as they should on unit netlists (five `lmb_refresh` unit tests pass on its netlist and fail with one flop input tied), but neither has run on the whole design. The full netlist needs about 38 GB in Verilator and 19 GB to compile in Icarus, from the cost per cell measured on units, over the 12 GB limit of the targets. `make synth-gate` now builds a reduced `lmb_top` (8 slots, 16 read tags, 8 initialization entries, ports and address map unchanged), and `make gate-rtl` passes `random_data` on the RTL at those sizes, but the reduced netlist has not been synthesized yet, because the machine was taken by whole-design synthesis runs. It is expected at over 520,000 cells, about 7 GB for the Icarus compile and 14 GB for Verilator, so `make gls` needs a smaller build still, with one sub-channel or fewer bank groups, which the testbench would have to follow. |
+| Read-tag assertion at 16 tags | `make gate-rtl GLS_TESTCASE=random_data_backpressure` (seed 5, 8 slots) stops at 14,184 ns on `a_tag_cand_seen` in lmb_admit, a read in the compare stage with no free tag. The take stage admits scrub reads, which need no tag, without a free one, and the assertion expects one for every read; this reading is not confirmed by a trace. At full size it would need all 128 tags busy, which no run is known to reach. |
 | Gate-level checks are functional only | Both simulators ignore the delays of the ASAP7 cell models, and an X reported by `make xcheck` must be traced to its flop, because a gate passes an X that its other inputs would mask. |
 
 | Commit-boundary model shares the field copies | The formal model of the sequencer applies each group's settings with the same struct assignments as `lmb_cfg_seq`, because both copy the same fields. Its order, window, waits and answers are written from the commit rules. |
