@@ -1268,13 +1268,14 @@ Runs of 2026-12-21 on the shared machine. The unit netlist is that of
        ``lmb_admit``: a read reached the compare stage with no free read tag
        to take
 
-The failure of ``random_data_backpressure`` is not understood yet. Our best
-reading is that the take stage admits a scrub read without checking for a
-free tag, because a scrub read needs none, while ``a_tag_cand_seen``
-expects a candidate tag for every read. With 16 tags all of them can be busy
-while responses are held back, and at full size that needs 128 busy tags.
-We have not confirmed this with a trace, nor checked whether a full-size run
-can reach it.
+The read in that failure is a scrub read. We ran a copy of the test with a
+monitor on the compare stage of ``lmb_admit``, and it stopped on the same
+assertion at 14,075 ns, with ``s1_scrub_q`` set in the cycle before. The take
+stage admits a scrub read without a free tag, because a scrub read needs
+none, but ``a_tag_cand_seen`` expects a candidate tag for every read, so the
+assertion is stricter than the design. With 16 tags all of them can be busy
+while responses are held back. At full size that needs all 128 tags busy,
+and we have not checked whether a full-size run can reach it.
 
 Neither target has run on a netlist of ``lmb_top``. ``make synth-gate`` has
 not been run yet, because the machine was taken by whole-design synthesis

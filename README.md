@@ -195,7 +195,7 @@ built or a weakness that was found, with its reason.
 | Layout sizes of three units not measured | `lmb_rdret` (158,658 cells at full size), `lmb_pktdec` (77,413) and `lmb_phyif` (52,967) now build at reduced sizes that lint clean (one sub-channel and 16 slots, two read lanes, one sub-channel and eight table entries), but they have not been synthesized at those sizes, so their cell counts are not known. `lmb_rdret` is expected to stay well above 40,000 cells, because its packer and the remaining read capture do not scale with any package size. `lmb_cfg` stays at 44,159 cells, because its bank-group map registers are written for three bits. |
 | Reduced layouts miss full-size fan-out | At layout size a limit bit of `lmb_timing` drives 16 bank trackers instead of 64, so a reduced layout does not show every full-size path. |
 | Gate-level checks not run on lmb_top | `make gls` and `make xcheck` pass and fail as they should on unit netlists (five `lmb_refresh` unit tests pass on its netlist and fail with one flop input tied), but neither has run on the whole design. The full netlist needs about 38 GB in Verilator and 19 GB to compile in Icarus, from the cost per cell measured on units, over the 12 GB limit of the targets. `make synth-gate` now builds a reduced `lmb_top` (8 slots, 16 read tags, 8 initialization entries, ports and address map unchanged), and `make gate-rtl` passes `random_data` on the RTL at those sizes, but the reduced netlist has not been synthesized yet, because the machine was taken by whole-design synthesis runs. It is expected at over 520,000 cells, about 7 GB for the Icarus compile and 14 GB for Verilator, so `make gls` needs a smaller build still, with one sub-channel or fewer bank groups, which the testbench would have to follow. |
-| Read-tag assertion at 16 tags | `make gate-rtl GLS_TESTCASE=random_data_backpressure` (seed 5, 8 slots) stops at 14,184 ns on `a_tag_cand_seen` in lmb_admit, a read in the compare stage with no free tag. The take stage admits scrub reads, which need no tag, without a free one, and the assertion expects one for every read; this reading is not confirmed by a trace. At full size it would need all 128 tags busy, which no run is known to reach. |
+| Read-tag assertion at 16 tags | `make gate-rtl GLS_TESTCASE=random_data_backpressure` (seed 5, 8 slots) stops at 14,184 ns on `a_tag_cand_seen` in lmb_admit, a read in the compare stage with no free tag. A copy of the test with a monitor showed that the read is a scrub read. The take stage admits scrub reads, which need no tag, without a free one, but the assertion expects a candidate tag for every read, so it is stricter than the design. At full size it needs all 128 tags busy, which no run is known to reach. |
 | Gate-level checks are functional only | Both simulators ignore the delays of the ASAP7 cell models, and an X reported by `make xcheck` must be traced to its flop, because a gate passes an X that its other inputs would mask. |
 
 | Commit-boundary model shares the field copies | The formal model of the sequencer applies each group's settings with the same struct assignments as `lmb_cfg_seq`, because both copy the same fields. Its order, window, waits and answers are written from the commit rules. |
