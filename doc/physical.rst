@@ -1270,7 +1270,7 @@ Runs of 2026-12-21 on the shared machine. The unit netlist is that of
 
 The read in that failure is a scrub read. We ran a copy of the test with a
 monitor on the compare stage of ``lmb_admit``, and it stopped on the same
-assertion at 14,075 ns, with ``s1_scrub_q`` set in the cycle before. The take
+assertion at 14,075 ns, with ``s1_scrub_q`` set in the failing cycle. The take
 stage admits a scrub read without a free tag, because a scrub read needs
 none, but ``a_tag_cand_seen`` expects a candidate tag for every read, so the
 assertion is stricter than the design. With 16 tags all of them can be busy
