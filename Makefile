@@ -189,14 +189,16 @@ ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(LMB_ROOT)/sy
 # Layout sizes
 # A unit past about 40,000 cells is laid out at a reduced size. Each define
 # sets one size in lmb_pkg, and only make pnr passes them, so the shipped and
-# tested build keeps the full sizes. lmb_pktdec, lmb_phyif and lmb_rdret have
-# no reduced size that lints clean and helps, so they run at full size.
+# tested build keeps the full sizes.
 PNR_SIZES_lmb_queues := LMB_LAYOUT_SUBCHANNELS=1 LMB_LAYOUT_SLOTS=8 LMB_LAYOUT_BANK_GROUPS=2 \
   LMB_LAYOUT_WDATA_BITS=256
 PNR_SIZES_lmb_sched := LMB_LAYOUT_SUBCHANNELS=1 LMB_LAYOUT_SLOTS=16 LMB_LAYOUT_BANK_GROUPS=2
 PNR_SIZES_lmb_timing := LMB_LAYOUT_SUBCHANNELS=1 LMB_LAYOUT_BANK_GROUPS=2
 PNR_SIZES_lmb_admit := LMB_LAYOUT_SLOTS=16 LMB_LAYOUT_BANK_GROUPS=2
 PNR_SIZES_lmb_cfg := LMB_LAYOUT_SUBCHANNELS=1 LMB_LAYOUT_SLOTS=16 LMB_LAYOUT_INIT_ENTRIES=8
+PNR_SIZES_lmb_rdret := LMB_LAYOUT_SUBCHANNELS=1 LMB_LAYOUT_SLOTS=16
+PNR_SIZES_lmb_pktdec := LMB_LAYOUT_READ_LANES=2
+PNR_SIZES_lmb_phyif := LMB_LAYOUT_SUBCHANNELS=1 LMB_LAYOUT_INIT_ENTRIES=8
 
 # Copy of the sources with one plain file list per top, macros as blackboxes
 define lmb_snapshot
@@ -300,6 +302,14 @@ formal-run-%:
 GATE := $(BUILD)/gate
 TOP_NETLIST := $(BUILD)/synth/results/asap7/lmb_top/base/1_2_yosys.v
 NETLIST ?= $(TOP_NETLIST)
+
+# Reduced lmb_top for the gate-level checks. The full netlist does not fit the machine in
+# either simulator, so make synth-gate builds one with fewer write slots, read tags and
+# queue entries and a shorter initialization table, none of which the ports or the
+# testbench see. make gate-rtl runs the gls test on the RTL at the same sizes.
+GATE_SIZES := LMB_LAYOUT_SLOTS=8 LMB_LAYOUT_INIT_ENTRIES=8
+GATE_SYNTH := $(BUILD)/gate_synth
+GATE_NETLIST := $(GATE_SYNTH)/results/asap7/lmb_top/base/1_2_yosys.v
 ASAP7_CELLS ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS = $(addprefix $(ASAP7_CELLS)/,asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v \
   asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v)
@@ -314,10 +324,33 @@ GATE_TIMEOUT ?= 3600
 GATE_MEMORY_GB ?= 12
 GATE_TIME := $(shell [ -x /usr/bin/time ] && echo '/usr/bin/time -f "%e s, %M KB peak"')
 
-.PHONY: gls xcheck
+.PHONY: gls xcheck xcheck-compile synth-gate gate-rtl
 
 $(TOP_NETLIST):
 	$(MAKE) --no-print-directory synth SYNTH_TOPS=lmb_top
+
+$(GATE_NETLIST):
+	$(MAKE) --no-print-directory synth-gate
+
+# Linted at its sizes first, like a reduced layout. Only the Yosys netlist is needed, so
+# the flow stops before it builds its database.
+synth-gate:
+	$(call lmb_snapshot,$(GATE_SYNTH)/src)
+	LMB_ROOT=$(GATE_SYNTH)/src $(VERILATOR) --lint-only --quiet-stats -Wall $(addprefix +define+,$(GATE_SIZES)) \
+	  --top-module lmb_top $(GATE_SYNTH)/src/rtl/lint_waivers.vlt -f $(GATE_SYNTH)/src/rtl/lmb_top.f \
+	  -f $(GATE_SYNTH)/src/rtl/sim_models.f
+	LMB_ROOT=$(GATE_SYNTH)/src $(SLANG) --quiet -Werror --error-limit=0 $(addprefix -D,$(GATE_SIZES)) \
+	  --top lmb_top -f $(GATE_SYNTH)/src/rtl/lmb_top.f -f $(GATE_SYNTH)/src/rtl/sim_models.f
+	$(GATE_TIME) $(ORFS) WORK_HOME=$(GATE_SYNTH) LMB_TOP=lmb_top LMB_SRC=$(GATE_SYNTH)/src \
+	  VERILOG_DEFINES="$(addprefix -D,$(GATE_SIZES))" $(GATE_NETLIST)
+	@echo "synth-gate: $$(grep -c '_ASAP7_75t_R ' $(GATE_NETLIST)) standard cells in $(GATE_NETLIST)"
+
+gate-rtl:
+	@mkdir -p $(GATE)
+	ulimit -v $$(( $(GATE_MEMORY_GB) * 1024 * 1024 )); \
+	$(GATE_TIME) timeout $(GATE_TIMEOUT) $(PYTHON) dv/gate/lmb_gate.py --rtl $(addprefix --define ,$(GATE_SIZES)) \
+	  --cells $(ASAP7_CELLS) --top lmb_top --tests dv/top --module $(GLS_MODULE) --testcase $(GLS_TESTCASE) \
+	  --opt=$(GLS_OPT)
 
 gls: $(NETLIST)
 	@mkdir -p $(GATE)
@@ -328,17 +361,26 @@ gls: $(NETLIST)
 # The compiler's warnings about the specify blocks of the cell models stay in the
 # compile log. Compile and run are held to GATE_MEMORY_GB of address space, because
 # Icarus needs about 14 KB per cell to compile and Verilator more, and an unbounded run
-# of the whole design would crowd out every other job on the machine.
-xcheck: $(NETLIST)
+# of the whole design would crowd out every other job on the machine. The simulation is
+# compiled once per netlist, and make xcheck-compile compiles it alone, because the
+# compile needs about three times the memory of the run.
+XCHECK_VVP = $(GATE)/xcheck_$(shell echo $(abspath $(NETLIST)) | md5sum | cut -c1-8).vvp
+
+$(XCHECK_VVP): $(NETLIST) dv/gate/tb_xcheck.sv
 	@mkdir -p $(GATE)
 	@echo "xcheck: compiling $(NETLIST)"; ulimit -v $$(( $(GATE_MEMORY_GB) * 1024 * 1024 )); \
-	$(GATE_TIME) timeout $(GATE_TIMEOUT) $(IVERILOG) -g2012 -o $(GATE)/xcheck.vvp -s tb_xcheck \
+	$(GATE_TIME) timeout $(GATE_TIMEOUT) $(IVERILOG) -g2012 -o $@ -s tb_xcheck \
 	  dv/gate/tb_xcheck.sv $(NETLIST) $$(sed 's#$${LMB_ROOT}#$(LMB_ROOT)#' rtl/sim_models.f) $(CELL_MODELS) \
 	  > $(GATE)/xcheck_compile.log 2>&1; rc=$$?; \
-	if [ $$rc -ne 0 ]; then tail -5 $(GATE)/xcheck_compile.log; \
+	if [ $$rc -ne 0 ]; then rm -f $@; tail -5 $(GATE)/xcheck_compile.log; \
 	  echo "xcheck: FAIL, the netlist does not compile (exit $$rc), log in $(GATE)/xcheck_compile.log"; exit 1; fi; \
-	tail -1 $(GATE)/xcheck_compile.log; \
-	$(GATE_TIME) timeout $(GATE_TIMEOUT) $(VVP) -n $(GATE)/xcheck.vvp > $(GATE)/xcheck.log 2>&1; rc=$$?; \
+	tail -1 $(GATE)/xcheck_compile.log
+
+xcheck-compile: $(XCHECK_VVP)
+
+xcheck: $(XCHECK_VVP)
+	@ulimit -v $$(( $(GATE_MEMORY_GB) * 1024 * 1024 )); \
+	$(GATE_TIME) timeout $(GATE_TIMEOUT) $(VVP) -n $(XCHECK_VVP) > $(GATE)/xcheck.log 2>&1; rc=$$?; \
 	grep -E "^xcheck:|s, [0-9]+ KB peak" $(GATE)/xcheck.log; \
 	if [ $$rc -eq 124 ]; then echo "xcheck: FAIL, stopped after $(GATE_TIMEOUT) s"; exit 1; fi; \
 	if [ $$rc -ne 0 ] || ! grep -q "^xcheck: PASS" $(GATE)/xcheck.log; then \
