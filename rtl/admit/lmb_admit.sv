@@ -638,7 +638,8 @@ module lmb_admit (
   // Resources reserved at the take are there at the decision
   `LMB_ASSERT(a_slot_cand_free, wr_new |-> !slot_valid[s2_slot_cand_q], clk_i, rst_ni)
   `LMB_ASSERT(a_tag_cand_free, rd_ok |-> !tag_busy[s2_tag_cand_q], clk_i, rst_ni)
-  `LMB_ASSERT(a_tag_cand_seen, s1_valid_q && !s1_write_q |-> tag_cand_valid, clk_i, rst_ni)
+  `LMB_ASSERT(a_tag_cand_seen, s1_valid_q && !s1_write_q && !s1_scrub_q |-> tag_cand_valid, clk_i,
+              rst_ni)
   `LMB_ASSERT(a_slot_cand_seen, s1_valid_q && s1_write_q |-> slot_cand_valid, clk_i, rst_ni)
 
   // Directory invariants
