@@ -162,8 +162,10 @@ one, and the scheduler keeps every scrub RD back while it is. The hold is a
 register, formed one cycle ahead from the counter and the scrub RD on
 ``cmd_i``, so no path runs from ``cmd_i`` into the scheduler's pick.
 
-With a closed row at the reset timing, an unloaded scrub read reaches the
-scheduler just as the hold falls. A read that finds its row open would be
+With a closed row at the reset timing, an unloaded scrub read is ready for
+its RD one cycle before the hold falls, because the scheduler's pick stage
+sees each timing limit a cycle ahead, and takes 17 cycles from its take to its
+RD. The 18 of the take keep that cycle as margin. A read that finds its row open would be
 ready about ``T_RCD`` sooner and waits for the hold instead, which makes the
 spacing exact under every page policy. A skip leaves the counter alone, so
 the following address can go at once. ``SCRUB_RATE`` 0 keeps every scrub

@@ -192,8 +192,14 @@ candidate, pick and issue stages, with the read or write mode registered a
 cycle ahead. We worked the cases below through that RTL cycle by cycle. A
 pick made in cycle *n* is in the issue stage in *n* + 1 and on ``cmd_o`` in
 *n* + 2, and the timing set is the reset one (DDR5-4400) unless a case says
-otherwise. P1 to P6 found a fault, and P1 is fixed. P7 to P14 held, and they are kept because
-a later change to the pipeline could break them.
+otherwise. P1 to P6 found a fault, and P1 to P6 are fixed. P7 to P14 held, and they are
+kept because a later change to the pipeline could break them.
+
+The burst chain, the turnaround filter, the look-ahead permissions of
+``lmb_timing`` and the mode copy per bank that fix P2 to P6 were reviewed
+the same way before they were built, from the plan and the RTL, and then
+against the work in progress. P15 to P20 found a fault in the plan, and P21
+to P30 held.
 
 .. list-table::
    :header-rows: 1
@@ -261,10 +267,11 @@ a later change to the pipeline could break them.
        256-byte read on this version (41.1 + 48 tCK) and about 48.5 before
        it (39.1 + 36 tCK). These are estimates, not measurements.
      - target at risk, not measured
-     - Open. The specification should say which read size the target
-       applies to, or count the T_CCD_L gaps of a multi-burst read as DRAM
-       time. The burst chaining of P2 would take 12 tCK off.
-     - none yet. ``test_perf`` latency would need trials of 256 bytes.
+     - Fixed. The interface specification (Latency) counts the
+       slot-rounded T_CCD_L gaps between the bursts of a read as DRAM time, and
+       the burst chain of P2 issues them at that spacing. ``test_perf``
+       latency measured 44.7 link cycles for 256-byte reads before the chain.
+     - ``test_perf`` latency (12 trials each of 32, 64, 128 and 256 bytes)
    * - P4. A WR of rank 0 is in slot 0 of cycle *n*, and a RD of rank 1 is
        the only column candidate. T_WTR_RANK (10 tCK) allows the RD in slot 1
        of *n* + 2 and the issue stage would grant it, but the pick stage keeps
@@ -292,13 +299,12 @@ a later change to the pipeline could break them.
        specification (Power-down) gives about four memory cycles beyond T_XP
        for a read to a rank in power-down, which is now about five.
      - document and specification text
-     - No RTL change for the targets. ``test_perf`` bandwidth_mix measured
-       77.8% on this version against 77.9% before. The claim in the
-       scheduler document and the wake-up sentence of the specification
-       should be corrected. Flags of ``lmb_timing`` formed one more cycle
-       ahead for the pick stage would remove the lost cycle, at the cost of a
-       second compare per counter in a unit that already misses timing.
-     - ``test_perf`` bandwidth_mix and latency, sched unit bandwidth tests
+     - Fixed. ``lmb_timing`` forms a second set of flags one cycle further
+       ahead (``ok_ahead_o``), which the pick stage reads, and the issue
+       stage keeps the exact check on ``ok_o``. A RD now issues in the first
+       slot that T_RCD or T_WTR allows.
+     - sched unit ``test_limit_bound_first_slot`` with both timing
+       sources, ``dv/unit/timing`` look-ahead tests
    * - P6. The pick stage reads the per-entry mode copy ``cand_write_q`` with
        a bank number. The value is right only because every copy is equal
        and both the queue depth and the number of banks of a sub-channel are
@@ -387,3 +393,243 @@ a later change to the pipeline could break them.
      - none, holds
      - None needed.
      - ``test_perf`` latency, ``test_reconfig::commit_latency``
+   * - P15. The plan keeps a chained pick in the issue stage, and the pick
+       stage takes no column while a pick waits there. Held that way, a chain
+       owns the column slot for its whole length. At the reset set a 256-byte
+       write slot chains at T_CCD_L_WR (44 tCK, 11 cycles), so its four WR
+       hold the slot for 34 cycles, and a drain of 256-byte slots in eight
+       bank groups moves four WR per 35 cycles instead of one per two cycles,
+       less than a quarter of the bus. Reads lose as well. Two 256-byte
+       row-hit reads A and B in bank groups 0 and 1, picked in cycle *p*,
+       issue today at *p* + 2, 4, ..., 16 (every other cycle, full bus). Held
+       chains give A at *p* + 2, 5, 8, 11 and B at 13, 16, 19, 22, so 16 data
+       cycles take 22.
+     - performance
+     - Fixed as proposed. The chain is kept in a register of its own
+       beside the pick, goes first when permitted, and the pick stage keeps
+       picking columns of other banks while it waits.
+     - sched unit ``test_burst_chain``. A suite test of 256-byte writes
+       over eight bank groups with a floor on the figure is not written yet
+       (known issue).
+   * - P16. A chain keeps its bank out of the candidate stage for both
+       classes, and nothing ends it when the class being served changes.
+       Open page, no refresh due. A 256-byte write W to bank X (rank 0, bank
+       group 0) issues its first WR in cycle *c*, because no read is queued.
+       Row hits to rank 1 then arrive and issue a RD every other cycle from a
+       few cycles later (T_WTR_RANK allows them), and with them R0, a row hit
+       to bank X with timeout 1. W's second WR needs T_RTW (14 tCK) after the
+       latest RD, which never passes while RDs are 8 tCK apart, so the chain
+       waits, and every entry of bank X stays out of the candidate stage, R0
+       included, overdue or not. In a sched unit run of this case with 400
+       such reads, R0 issued 835 cycles after it was queued, behind the whole
+       stream, against 12 cycles before the change. Only a hold or yield of
+       rank 0, or a new write to W's block, ends such a wait, and at
+       ``POSTPONE`` 4 the first hold comes about four refresh intervals (8,600
+       cycles) after traffic starts. With the reads in rank 0 instead, the
+       chain does not wait but delays them: T_CCD_L_WR (44 tCK) is shorter
+       than T_WTR_S (48 tCK), so each chained WR goes first and holds the
+       rank's reads for another 48 tCK. In that run the stream started 32
+       cycles later than before the change. A read chain at the start of a
+       drain holds the write slots of its bank in the same way. A chain that
+       waits this long also stops every idle precharge while its bank is the
+       lowest-numbered idle candidate, because the issue stage refuses that
+       bank and the bank table offers no other.
+     - starvation, performance
+     - Fixed as proposed. The chain ends when the class served is not its
+       own, and ``idle_allowed`` leaves its bank out.
+     - sched unit ``test_chain_class_change`` (a read to the bank of a
+       waiting write chain issues within 60 cycles)
+   * - P17. Separate row hits to one bank cannot follow at 12 tCK. The last
+       burst of entry A is decided in cycle *t* and is on ``cmd_o`` in
+       *t* + 1, where the queue removes A. Stage one registers the next
+       winner B from the state of *t* + 2, the candidate stage takes it in
+       *t* + 3, the pick stage in *t* + 4, and B's first burst is on ``cmd_o``
+       in *t* + 6, 20 tCK after A's last. A single-bank stream of 256-byte
+       reads therefore takes 3 x 12 + 20 = 56 tCK per request, 57% of the
+       data bus, against 67% that the slot-rounded T_CCD_L allows. 128-byte
+       reads reach 50% and 64-byte reads stay at 40%. A unit test that
+       asserts 12 tCK between every pair of RD fails between requests. For
+       writes the spacing is T_CCD_L_WR (44 tCK), not 12.
+     - performance, plan figure
+     - Accepted. Separate requests to one bank stay 20 tCK apart. Closing
+       the gap needs a second winner per bank in stage one of the queue.
+     - ``test_perf`` single_bank_stream reports the figure and fails its
+       floor of 95% of the DRAM limit, a listed known issue (strict expected
+       failure); sched unit ``test_burst_chain`` reports 58.7%
+   * - P18. Latency budget with chaining. A 256-byte read to a closed bank
+       takes 3 x 12 = 36 tCK (9.4 link cycles) more than a 64-byte read. From
+       the measured 41.1 link cycles less the cycle that the look-ahead
+       permissions save after the ACT (1.0), that is about 49.5 link cycles
+       under the present definition of DRAM time (T_RCD + CL + 8 tCK), over
+       48. It meets the target only with DRAM time that includes the gaps
+       between bursts, as P3 plans, which gives about 40.1 for every size. The
+       same definition subtracts 8 tCK for the burst of a 32-byte read, whose
+       BC8 burst is 8 beats (4 tCK), so the 32-byte figure would come out
+       about one link cycle better than the buffer is. If the gaps were taken
+       as measured on ``cmd_o`` instead of from the limits, any cycle that the
+       scheduler loses between bursts would drop out of the figure. These are
+       estimates.
+     - target at risk, specification
+     - Fixed as proposed. The interface specification (Latency) defines
+       DRAM time from the programmed limits, slot-rounded, with the last
+       burst at 8 or 4 tCK.
+     - ``test_perf`` latency with 32, 64, 128 and 256-byte trials, each
+       judged against 48
+   * - P19. Texts that rest on the cycle that P5 removes. With ``ok_ahead_o``
+       an unloaded scrub read under the closed policy takes 17 memory cycles
+       from its take to its RD, not 18. Admission still takes the next address
+       ``SCRUB_RATE`` - 18 cycles after the previous scrub RD, so the RD is
+       ready one cycle early and ``scrub_hold_o`` holds it one cycle. The
+       spacing stays exactly ``SCRUB_RATE``, but the sentence of the interface
+       specification (Scrub walk and rate) that the 18 cycles are the take-to-
+       RD time, and the admission document, are then wrong. The scheduler
+       document's example (RD on ``cmd_o`` in cycle 20 after an ACT in cycle
+       10, now 19), its limitation that a limit-bound command issues one cycle
+       late, and the wake-up delay of the interface specification (Power-down)
+       change too, as do the figures of P1 and P14.
+     - document
+     - Fixed in the documents. Admission keeps ``SCRUB_RATE`` - 18, and
+       the interface specification (Scrub walk and rate) and the admission
+       document say that the hold takes up the one cycle left.
+     - ``test_scrub::scrub_walk`` (median and shortest gap equal to the
+       rate)
+   * - P20. No check compares ``ok_ahead_o`` with a reference. The issue stage
+       and every assertion read ``ok_o``, so a wrong look-ahead bit never
+       breaks a limit and no test fails. A look-ahead one cycle early is worse
+       than none: a RD whose T_RCD is met in cycle *n* + 3 is picked in
+       *n* on a permission for *n* + 2, refused by the issue stage, left out
+       of the candidate stage while it waited there, picked again in *n* + 3
+       and issued in *n* + 5, two cycles late. A look-ahead one cycle late
+       keeps the cycle of P5. Only the latency and bandwidth figures would
+       move.
+     - verification gap
+     - Fixed as proposed. ``dv/unit/timing`` compares every bit of
+       ``ok_ahead_o`` with the next ``ok_o`` and with its reference model,
+       and ``lmb_timing`` asserts the relation.
+     - ``dv/unit/timing`` look-ahead tests, sched unit
+       ``test_limit_bound_first_slot`` with ``lmb_timing``
+   * - P21. Maintenance in the middle of a chain. A REFab at its limit is
+       offered for the chain's rank in cycle *n*. The yield is set in *n* + 1,
+       the chain's burst is refused and the chain ends in that cycle, and the
+       entry keeps the halves the queue has seen. The PREab and REFab need the
+       yield, so they are granted from *n* + 1 (or *n* + 2 behind a command on
+       ``cmd_o``), when no chain of the rank is left. A rank hold or a hold of
+       the chain's bank index ends the chain the same way, and PREsb and REFsb
+       need the yield as well. Nothing else can close the chain's bank: the
+       candidate and pick stages leave it out, and the idle precharge skips
+       it. A chain that kept waiting instead would be closed by the PREab and
+       never be permitted again, with its bank left out of the candidate
+       stage for good.
+     - none, holds
+     - None needed.
+     - ``a_chain_queued``, ``a_bank_state``, ``a_holds_respected``. The sched
+       refresh tests use 64-byte reads, so the suite does not exercise a chain
+       under a refresh. Both row-hit refresh tests run once with 256-byte
+       reads passed, with REFab and REFsb at the same cycles (within two) as
+       before the change and more reads done (121 against 98 in 4,000
+       cycles), and should join the suite.
+   * - P22. One column per cycle. A pick for another bank is made in cycle
+       *n* while a chain waits. If the chain's burst is permitted in *n* + 2,
+       the issue stage issues the chain and drops the pick, whose entry is a
+       candidate again from *n* + 2, and a pick can never be for the chain's
+       bank. In the two-read example of P15, A's chain takes cycles
+       *p* + 6, 10 and 14 and B's bursts take the cycles between, so the bus
+       stays full and each chain is bounded by three bursts. The runs under
+       P15 measured this.
+     - none, holds
+     - None needed.
+     - ``a_one_column``, ``a_bypass_rules``, ``a_chain_apart``
+   * - P23. Queue reports. Every chained burst is a decision on ``s2q_o``
+       with its entry, ``last`` and auto-precharge, so the queue advances its
+       done bits one burst at a time and removes the entry at the last burst
+       (P9). The chain keeps its own copy of the done bits, because the
+       queue takes a burst a cycle after ``cmd_o``, and the copy and the queue
+       take the same lowest half. At the end of a chain in cycle *t* the
+       bank is on ``cmd_o`` in *t* + 1, the entry is gone in *t* + 2 and the
+       stale winner of *t* + 2 is the removed entry, so no burst is repeated.
+       A chain that stops early leaves its entry queued and started, with
+       every burst it issued already taken or on ``s2q_o``, and the entry is
+       a candidate again from the next cycle.
+     - none, holds
+     - None needed.
+     - queue assertions (``a_issue_valid``, ``a_pop_complete``),
+       ``a_chain_not_done``, sched unit scoreboard
+   * - P24. WR data and sector masks. ``cmd_o`` is still the command
+       register, so ``lmb_wdata`` reads the first sector 3 cycles after the WR
+       against a deadline of 5. Chained WR of one slot are T_CCD_L_WR apart
+       (11 cycles at reset, never under 2 because of the 8-tCK floor). A slot
+       with sectors 0 to 2 and 4 to 7 issues BL16, BC8 with sector 2, BL16,
+       BL16, and the chain's copy of the mask cannot go stale, because
+       admission closes a slot to merges at its first WR.
+     - none, holds
+     - None needed.
+     - deadline and spacing assertions of ``lmb_wdata`` in every top-level
+       test, sched unit scoreboard
+   * - P25. Read after write and scrub. The last chained WR of a slot carries
+       ``last``, so a read that waits for the slot becomes ready in the cycle
+       it is on ``cmd_o``, as in P13. A scrub read is one BL16 burst and never
+       chains, so the scrub hold of the pick and issue stages is unchanged.
+     - none, holds
+     - None needed.
+     - ``test_order::same_address``, ``test_scrub::scrub_walk``
+   * - P26. Page policy. Only the last burst of a chain can carry
+       auto-precharge, from the chain's own done bits and the entry's
+       more-hits bit. The bursts before it leave the row open, the idle
+       precharge skips the chain's bank and the row pick never reaches it, so
+       the bank closes after the last burst only.
+     - none, holds
+     - None needed.
+     - ``a_bank_state``, sched unit random mix tests under every policy
+   * - P27. A timing-set swap opens or closes in the middle of a chain. The
+       chain's bursts are checked on ``ok_o`` in the issue stage, so the larger
+       limits reach every burst from the fourth cycle after the window opens.
+       ``ok_ahead_o`` reads the same bound registers as ``ok_o`` but stands
+       for an issue one cycle later, so at an edge its limits are a cycle
+       older than those of the ``ok_o`` that will rule on the pick. When a
+       limit grows it could permit a pick that the issue stage then refuses,
+       which costs a dropped pick and breaks no limit. The timing unit also
+       lets ``ok_ahead_o`` permit nothing in the cycle after a bound change,
+       which costs one cycle of picks at each change.
+     - none, holds
+     - None needed.
+     - ``test_reconfig::swap_read_load``, ``a_timing_respected``, the
+       ``ok_ahead_o`` comparison of P20 in ``swap_window``
+   * - P28. ``ok_ahead_o`` beside the commands it does not count. During cycle
+       *n* it counts ``cmd_o`` up to *n* - 1. A column or ACT on ``cmd_o`` in
+       *n* is covered by the limit filter, and the picks waiting in the issue
+       stage (on ``cmd_o`` in *n* + 1) by the bypass rules. A REFab, PDE or
+       other granted rank command is decided only while its rank yields,
+       which the pick stage obeys, and in *n* + 1 it is on ``cmd_o``, which
+       the pick stage also obeys. PDX and SRX need no yield, but their rank
+       has no permission until they are counted. After a PDX in slot 0 of
+       *n* + 1 the first command may go in slot 1 of *n* + 5 (18 tCK, T_XP 17),
+       and ``ok_ahead_o`` of *n* + 3 permits it. After a REFab there the first
+       ACT may go in slot 1 of *n* + 163 (650 tCK, T_RFC1), permitted by
+       ``ok_ahead_o`` of *n* + 161.
+     - none, holds
+     - None needed.
+     - ``a_timing_respected``, ``a_bypass_rules``, the timing unit's own
+       issue assertions
+   * - P29. Turnaround filter. Behind a WR in slot 0 of cycle *n* the later
+       slot of *n* + 2 is 10 tCK away: a RD of the other rank passes
+       (T_WTR_RANK 10) and issues in slot 1 of *n* + 2, a RD of the same rank
+       is kept out (T_WTR_S 48, T_WTR_L 64), and behind a RD a WR is kept out
+       (T_RTW 14 applies to both ranks). Behind a WR in slot 1 the gap is 8
+       and the RD goes in slot 0 of *n* + 3, again 10 tCK. The read mode
+       reaches the pick stage four cycles after the WR that brings the queue
+       to its low mark is on ``cmd_o``, so the RD at T_WTR_RANK follows a WR
+       that was picked before the drain ended. Behind the last WR of the
+       queue itself the first RD comes 20 tCK later.
+     - none, holds
+     - None needed.
+     - the drain-end unit test of P4 (a run gave the first RD 10 tCK after
+       the last WR)
+   * - P30. Mode copy per bank. The pick stage reads a copy per bank,
+       registered from the mode stage in the same cycles as the per-entry
+       copy, so both agree in every cycle, and the write slot vectors are
+       indexed by entry under an elaboration check that the queue depth is
+       the number of slots.
+     - none, holds
+     - None needed.
+     - elaboration check, ``a_mode_copies_equal`` in every sched unit test
+

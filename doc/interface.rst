@@ -1057,10 +1057,10 @@ Scrub reads are paced by ``SCRUB_RATE``. No scrub RD leaves the scheduler
 less than ``SCRUB_RATE`` memory cycles after the previous scrub RD, whatever
 the page policy and the timing set. Admission takes the next address
 ``SCRUB_RATE`` - 18 memory cycles after the cycle in which the previous scrub
-RD left the scheduler, and only once the previous scrub has ended. The 18
-cycles are the time from the take of an unloaded scrub read to its RD under
-the closed page policy at the reset timing, so unloaded scrub RDs are then
-exactly ``SCRUB_RATE`` memory cycles apart. A scrub read that is ready
+RD left the scheduler, and only once the previous scrub has ended. An
+unloaded scrub read under the closed page policy at the reset timing takes 17
+cycles from its take to its RD, and the rate holds it back for the one cycle
+left, so unloaded scrub RDs are exactly ``SCRUB_RATE`` memory cycles apart. A scrub read that is ready
 sooner, for example because its row is open, waits in the read queue until
 the rate allows its RD. A scrub RD that a refresh or host reads held back
 pushes the following ones back with it instead of letting the next one

@@ -727,14 +727,6 @@ def test_sched_model_timing(part):
     run("model", part)
 
 
-# lmb_timing drives ok_ahead_o from ok_o so far, which permits an issue one cycle early
-# rather than two, so its limit-bound reads still issue one memory cycle late
-RTL_KNOWN = {"test_limit_bound_first_slot": "lmb_timing does not yet form its look-ahead "
-             "permissions for the cycle after next"}
-
-
-@pytest.mark.parametrize("part", [
-    pytest.param(part, marks=pytest.mark.xfail(strict=True, reason=RTL_KNOWN[part]))
-    if part in RTL_KNOWN else part for part in PARTS])
+@pytest.mark.parametrize("part", PARTS)
 def test_sched_rtl_timing(part):
     run("rtl", part)
