@@ -36,12 +36,19 @@ MODELS := $(wildcard model/*.m)
 CI_LOGS := $(WORK)/ci
 CI_BESIDE := lint elab formal mutants-ci
 
+# CPU seconds, user and system, of every child that a recipe's shell has waited for. The
+# bash builtin times must run in that shell itself (save_times), and cpu_of reads its file.
+save_times = times > $(1)
+cpu_of = $$(tail -1 $(1) | \
+  awk '{ total = 0; for (i = 1; i <= 2; i++) { split($$i, part, "m"); total += part[1] * 60 + part[2] } printf "%.0f", total }')
+
 ci:
 	@rm -rf $(LOGS); mkdir -p $(CI_LOGS); status=0; failed=; pids=; start=$$(date +%s); \
 	for target in $(CI_BESIDE); do \
 	  { begun=$$(date +%s); $(if $(filter 1,$(COVERAGE)),LMB_COVERAGE=1) \
-	    $(MAKE) --no-print-directory -k $$target MUTANT_BASELINE=$(RESULTS); rc=$$?; \
-	    echo "ci: make $$target took $$(( $$(date +%s) - begun )) s"; exit $$rc; } > $(CI_LOGS)/$$target.log 2>&1 & \
+	    $(MAKE) --no-print-directory -k $$target MUTANT_BASELINE=$(RESULTS); rc=$$?; $(call save_times,$(CI_LOGS)/$$target.times); \
+	    echo "ci: make $$target took $$(( $$(date +%s) - begun )) s, $(call cpu_of,$(CI_LOGS)/$$target.times) CPU s"; \
+	    exit $$rc; } > $(CI_LOGS)/$$target.log 2>&1 & \
 	  pids="$$pids $$!"; \
 	done; \
 	echo "=== make test ($(CI_BESIDE) run beside it)"; \
@@ -59,7 +66,8 @@ ci:
 	done; \
 	echo "=== pytest summary"; grep -E "^=+ .* in [0-9.]+s" $(CI_LOGS)/test.log | tail -1 || \
 	  { echo "ci: no pytest summary in the test log"; status=1; failed="$$failed test"; }; \
-	echo "ci: $$(( $$(date +%s) - start )) s in all"; \
+	$(call save_times,$(CI_LOGS)/ci.times); \
+	echo "ci: $$(( $$(date +%s) - start )) s in all, $(call cpu_of,$(CI_LOGS)/ci.times) CPU s"; \
 	if [ $$status -ne 0 ]; then echo "ci: FAILED:$$failed"; else echo "ci: all checks passed"; fi; \
 	exit $$status
 
@@ -98,12 +106,14 @@ define run_suite
 	  -n $(BUILD_WORKERS) -p no:cacheprovider -q -rfE > $(LOGS)/build_pass.log 2>&1 || { \
 	  grep -E "^(FAILED|ERROR)" $(LOGS)/build_pass.log; status=1; \
 	  echo "$@: a model does not build, log in $(LOGS)/build_pass.log"; }; \
-	echo "$@: models built in $$(( $$(date +%s) - start )) s ($$(sort -k2 -n -r $(LOGS)/builds.txt 2>/dev/null | head -3 | tr '\n' ' '))"; \
+	echo "$@: models built in $$(( $$(date +%s) - start )) s, $$(awk '{cpu += $$3} END {printf "%.0f", cpu}' \
+	  $(LOGS)/builds.txt 2>/dev/null) CPU s (longest: $$(sort -k2 -n -r $(LOGS)/builds.txt 2>/dev/null | head -3 | tr '\n' ' '))"; \
 	touch $(RESULTS)/built; \
 	$(SUITE_ENV) $(1) LMB_RESULTS=$(RESULTS) $(PYTHON) -m pytest dv -n $(TEST_JOBS) --dist load --maxschedchunk 1 \
 	  -p no:cacheprovider --durations=0 --junitxml=$(LOGS)/junit.xml; rc=$$?; \
-	touch $(RESULTS)/done; \
-	echo "$@: $$(( $$(date +%s) - start )) s in all"; \
+	touch $(RESULTS)/done; $(call save_times,$(LOGS)/times.txt); \
+	echo "$@: $$(( $$(date +%s) - start )) s in all, $(call cpu_of,$(LOGS)/times.txt) CPU s, $$(cat $(RESULTS)/*.txt \
+	  2>/dev/null | awk '{cpu += $$3} END {printf "%.0f", cpu}') of them in the test runs"; \
 	case $$rc in \
 	  0) ;; \
 	  5) echo "$@: pytest collected no test"; status=1 ;; \
@@ -278,11 +288,12 @@ formal-run-%:
 	mode=$$(sed -n 's/^mode[[:space:]]*//p' $$dir/config.sby 2>/dev/null); \
 	depth=$$(sed -n 's/^depth[[:space:]]*//p' $$dir/config.sby 2>/dev/null); \
 	secs=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$dir.log | tail -1); \
+	cpu=$$(sed -n 's/.*Elapsed process time.*(\([0-9]*\)).*/\1/p' $$dir.log | tail -1); \
 	if [ $$rc -eq 0 ] && grep -q "DONE (PASS" $$dir.log; then \
 	  case $$mode in \
-	    prove) echo "$$name $$task: PASS, unbounded proof, $${secs} s" ;; \
-	    bmc) echo "$$name $$task: PASS, bounded proof at depth $$depth, $${secs} s" ;; \
-	    *) echo "$$name $$task: PASS, every cover reached within depth $$depth, $${secs} s" ;; \
+	    prove) echo "$$name $$task: PASS, unbounded proof, $${secs} s, $${cpu:-?} CPU s" ;; \
+	    bmc) echo "$$name $$task: PASS, bounded proof at depth $$depth, $${secs} s, $${cpu:-?} CPU s" ;; \
+	    *) echo "$$name $$task: PASS, every cover reached within depth $$depth, $${secs} s, $${cpu:-?} CPU s" ;; \
 	  esac; \
 	else \
 	  if [ $$rc -eq 124 ]; then echo "$$name $$task: UNDECIDED, stopped after $(FORMAL_TIMEOUT) s"; \

@@ -2,8 +2,11 @@
 
 import inspect
 import os
+import resource
 import sys
 from pathlib import Path
+
+import pytest
 
 sys.path.insert(0, str(Path(__file__).resolve().parent / "common"))
 
@@ -157,7 +160,6 @@ def seed_position(item, leading):
 
 def mark_regress(config, items):
     """Mark the seeds past each test's CI share, and leave them out unless LMB_REGRESS is set."""
-    import pytest
     for item in items:
         for function, leading, kept in CI_SEEDS:
             if item.nodeid.split("[")[0] != function:
@@ -195,10 +197,32 @@ def pytest_collection_modifyitems(session, config, items):
     items[:] = sorted(kept, key=build_rank)
 
 
+def cpu_seconds():
+    """User and system seconds of this process and of every child it has waited for, which
+    takes in the simulator and the compilers that a test runs."""
+    own = resource.getrusage(resource.RUSAGE_SELF)
+    children = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return own.ru_utime + own.ru_stime + children.ru_utime + children.ru_stime
+
+
+@pytest.hookimpl(hookwrapper=True)
+def pytest_runtest_call(item):
+    start = cpu_seconds()
+    yield
+    item.lmb_cpu = cpu_seconds() - start
+
+
+@pytest.hookimpl(hookwrapper=True)
+def pytest_runtest_makereport(item, call):
+    outcome = yield
+    if call.when == "call":
+        outcome.get_result().lmb_cpu = getattr(item, "lmb_cpu", 0.0)
+
+
 def pytest_runtest_logreport(report):
-    # One outcome file per node with its run seconds, so that the planted-fault runs beside
-    # make test can take their unchanged-tree result and time from it instead of running
-    # the test again
+    # One outcome file per node with its run seconds and CPU seconds, so that the
+    # planted-fault runs beside make test can take their unchanged-tree result and time from
+    # it instead of running the test again
     results = os.environ.get("LMB_RESULTS")
     if not results or os.environ.get("LMB_BUILD_ONLY"):
         return
@@ -209,7 +233,8 @@ def pytest_runtest_logreport(report):
             outcome = report.outcome
         folder = Path(results)
         folder.mkdir(parents=True, exist_ok=True)
-        (folder / result_name(report.nodeid)).write_text(f"{outcome} {report.duration:.1f}\n")
+        cpu = getattr(report, "lmb_cpu", 0.0)
+        (folder / result_name(report.nodeid)).write_text(f"{outcome} {report.duration:.1f} {cpu:.1f}\n")
 
 
 def result_name(nodeid):

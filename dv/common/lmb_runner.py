@@ -3,6 +3,7 @@
 import fcntl
 import os
 import re
+import resource
 import shutil
 import sys
 import time
@@ -51,6 +52,13 @@ def build_env(jobs=None):
         os.environ.setdefault("CCACHE_DIR", str(BUILD / "ccache"))
         os.environ.setdefault("CCACHE_NOHASHDIR", "1")
     cocotb_runner.MAX_PARALLEL_BUILD_JOBS = jobs or BUILD_JOBS
+
+
+def cpu_seconds():
+    """User and system seconds of the processes this one has waited for: Verilator, make and
+    the compilers of a build."""
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
 
 
 def node_name():
@@ -126,7 +134,7 @@ def run_sim(name, toplevel, test_module, test_dir, sources=(), filelists=(),
         args.append("public_ports.vlt")
     with open(build_dir / ".build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        start = time.monotonic()
+        start, start_cpu = time.monotonic(), cpu_seconds()
         # Written only when it changes, because a newer control file makes Verilator
         # generate the model again
         if runner.ports_only:
@@ -143,12 +151,12 @@ def run_sim(name, toplevel, test_module, test_dir, sources=(), filelists=(),
                      hdl_toplevel=toplevel, build_dir=build_dir, build_args=args + relative,
                      parameters=parameters or {}, defines=defines or {},
                      timescale=("1ps", "1ps"), waves=waves, always=False)
-        seconds = time.monotonic() - start
+        seconds, cpu = time.monotonic() - start, cpu_seconds() - start_cpu
     # Only a build that did work is worth a line, and Verilator skips an unchanged model
     if seconds > 5:
         LOGS.mkdir(parents=True, exist_ok=True)
         with open(LOGS / "builds.txt", "a") as out:
-            out.write(f"{name} {seconds:.0f}\n")
+            out.write(f"{name} {seconds:.0f} {cpu:.0f}\n")
     if os.environ.get("LMB_BUILD_ONLY") and not run_in_build_pass:
         import pytest
         pytest.skip(f"{name} built, run left out (LMB_BUILD_ONLY)")
