@@ -177,7 +177,10 @@ the unchanged tree from the ``make test`` beside it, and runs
 ``MUTANT_JOBS_AFTER`` copies (four on eight cores) once that has ended. A
 mutant run stops the cocotb regression at its first failing test
 (``COCOTB_MAX_FAILURES=1``), so a killed row ends within seconds and most of
-its cost is the build of its model, which ccache shortens.
+its cost is the build of its model, which ccache shortens. A copy is built
+with the options of ``make test`` (with coverage under ``make ci``), so the
+cache gives it every object of that build that the fault leaves unchanged,
+and the coverage data of a copy stays in the copy.
 
 Each row prints the CPU seconds of its lint, model build and test run, or of
 its proof, and the run ends with their sum. A row names a single test case

@@ -327,10 +327,14 @@ def run_counted(command, cwd, env, log_path, limit):
 
 
 def test_env(tree, build_only=False):
-    env = dict(os.environ, LMB_ROOT=str(tree), LMB_BUILD=str(tree / "build"), COCOTB_MAX_FAILURES="1")
+    """Environment of a run in a copy. A copy keeps LMB_COVERAGE as it is set, so that under
+    make ci it is built with the flags of make test and the compiler cache holds most of its
+    objects, and its data stays in the copy."""
+    env = dict(os.environ, LMB_ROOT=str(tree), LMB_BUILD=str(tree / "build"), COCOTB_MAX_FAILURES="1",
+               LMB_COVERAGE_DATA=str(tree / "build" / "coverage" / "data"))
     env.setdefault("CCACHE_DIR", str(BUILD / "ccache"))
     env.pop("LMB_BUILD_ONLY", None)
-    env.pop("LMB_COVERAGE", None)
+    env.pop("LMB_RESULTS", None)
     if build_only:
         env["LMB_BUILD_ONLY"] = "1"
     return env
