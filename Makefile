@@ -267,8 +267,12 @@ pnr-table:
 # one file under its prefix, and two of them running at once can spoil it, so every
 # task gets a prefix of its own. A failed, undecided or timed-out run
 # fails the target. The commit-boundary bmc took 659 s on a loaded machine.
+# FORMAL_CPU bounds the CPU seconds of each process of a run, and FORMAL_TIMEOUT its wall
+# time, which is only a backstop, because on a machine shared with other work the wall
+# time of a run can be several times its CPU time.
 SBY ?= sby
-FORMAL_TIMEOUT ?= 3600
+FORMAL_CPU ?= 3600
+FORMAL_TIMEOUT ?= 14400
 FORMAL_JOBS ?= 2
 sby_tasks = $(shell sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^[[:space:]]*$$/d;p;}' $(1))
 FORMAL_RUNS := $(foreach file,$(wildcard formal/*.sby),$(addprefix $(basename $(notdir $(file))).,$(call sby_tasks,$(file))))
@@ -283,7 +287,8 @@ formal:
 formal-run-%:
 	@name=$(word 1,$(subst ., ,$*)); task=$(word 2,$(subst ., ,$*)); \
 	dir=$(BUILD)/formal/$$task/$${name}_$$task; mkdir -p $(BUILD)/formal/$$task; \
-	( cd formal && timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(BUILD)/formal/$$task/$$name $$name.sby $$task ) \
+	( cd formal && ulimit -t $(FORMAL_CPU) && \
+	  timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(BUILD)/formal/$$task/$$name $$name.sby $$task ) \
 	  > $$dir.log 2>&1; rc=$$?; \
 	mode=$$(sed -n 's/^mode[[:space:]]*//p' $$dir/config.sby 2>/dev/null); \
 	depth=$$(sed -n 's/^depth[[:space:]]*//p' $$dir/config.sby 2>/dev/null); \
@@ -297,6 +302,8 @@ formal-run-%:
 	  esac; \
 	else \
 	  if [ $$rc -eq 124 ]; then echo "$$name $$task: UNDECIDED, stopped after $(FORMAL_TIMEOUT) s"; \
+	  elif grep -q -E "CPU time limit|signal 24|SIGXCPU" $$dir.log; then \
+	    echo "$$name $$task: UNDECIDED, a process reached $(FORMAL_CPU) CPU s, log in $$dir.log"; \
 	  else echo "$$name $$task: FAIL ($$(grep -o 'DONE ([A-Z]*' $$dir.log | tail -1 | cut -c7-)), log in $$dir.log"; \
 	    grep -E "failed assertion|counterexample trace|summary:   [A-Za-z0-9_]+\." $$dir.log | \
 	      sed 's/^.*summary: */  /'; fi; \

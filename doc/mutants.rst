@@ -77,7 +77,9 @@ is (gold) with a copy that carries the fault of the row (gate), written by
 ``scripts/mutants.py apply``, which refuses a row whose old text it cannot
 find. A row that names a proof is judged by it alone: ``equivalent`` when eqy
 proves the designs equal, and a failure when it does not or runs past its
-limit (30 minutes).
+limit. The limit is 30 minutes of CPU time for each process of the proof, so
+that a busy machine cannot stop a proof that would finish, and four hours of
+wall time backstop it.
 
 A small harness around the unit holds its reset in the first cycle, which
 puts both designs in their reset state. Where a port carries a payload with a

@@ -8,6 +8,7 @@ import glob
 import os
 import random
 import re
+import resource
 import shutil
 import signal
 import subprocess
@@ -303,15 +304,19 @@ class Result(NamedTuple):
     cpu: float = 0.0
 
 
-def run_counted(command, cwd, env, log_path, limit):
+def run_counted(command, cwd, env, log_path, limit, cpu_limit=None):
     """Run command in a process group of its own with its output in log_path. limit() gives
-    the wall-clock limit in seconds, and may grow while the command runs. Returns the exit
-    code, or None on a time-out, the wall seconds and the CPU seconds of the command and
-    every child it waited for."""
+    the wall-clock limit in seconds, and may grow while the command runs. cpu_limit bounds the
+    CPU seconds of each process of the group, which a busy machine does not change. Returns
+    the exit code, or None on a time-out, the wall seconds and the CPU seconds of the command
+    and every child it waited for."""
+    def bound_cpu():
+        resource.setrlimit(resource.RLIMIT_CPU, (cpu_limit, cpu_limit + 10))
+
     start = time.monotonic()
     with open(log_path, "w") as log:
         process = subprocess.Popen(command, cwd=cwd, env=env, stdout=log, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
+                                   start_new_session=True, preexec_fn=bound_cpu if cpu_limit else None)
     while True:
         pid, status, usage = os.wait4(process.pid, os.WNOHANG)
         if pid == 0 and time.monotonic() - start > limit():
@@ -596,8 +601,9 @@ def run_job(rows, slots, args, reference_cpu):
     return results
 
 
-def prove(row, timeout, jobs):
-    """Run the row's eqy proof on the tree as it is."""
+def prove(row, timeout, jobs, wall):
+    """Run the row's eqy proof on the tree as it is. timeout bounds the CPU seconds of each
+    process of the proof, and wall its wall-clock seconds."""
     text, number, where = mutate(row, ROOT / row["file"])
     if text is None:
         return Result(where)
@@ -609,10 +615,13 @@ def prove(row, timeout, jobs):
     log = BUILD / "eqy" / f"{name}.log"
     log.parent.mkdir(parents=True, exist_ok=True)
     command = ["eqy", "-f", "-j", str(jobs), "-d", str(work), proof.name]
-    code, seconds, cpu = run_counted(command, proof.parent, None, log, lambda: timeout)
+    code, seconds, cpu = run_counted(command, proof.parent, None, log, lambda: wall, cpu_limit=timeout)
     if code is None:
         return Result("undecided", number, seconds, "", cpu)
-    proved = code == 0 and "Successfully proved designs equivalent" in log.read_text(errors="replace")
+    text = log.read_text(errors="replace")
+    proved = code == 0 and "Successfully proved designs equivalent" in text
+    if not proved and re.search(r"CPU time limit|SIGXCPU|signal 24|code -24", text):
+        return Result("undecided", number, seconds, "CPU limit", cpu)
     return Result("equivalent" if proved else "not proved", number, seconds, "", cpu)
 
 
@@ -668,7 +677,8 @@ def run(args):
               f"{result.cpu:.0f} CPU s, {time.monotonic() - started:.0f} s after the start", flush=True)
 
     with ThreadPoolExecutor(args.proofs) as pool, ThreadPoolExecutor(max(1, len(simulated))) as sims:
-        proofs = {pool.submit(prove, row, args.proof_timeout, args.proof_jobs): row["id"] for row in proved}
+        proofs = {pool.submit(prove, row, args.proof_timeout, args.proof_jobs, args.proof_wall): row["id"]
+                  for row in proved}
         running = [sims.submit(run_job, job, slots, args, reference_cpu)
                    for job in jobs(simulated, args.baseline is not None)]
         for future in as_completed(running):
@@ -766,10 +776,13 @@ def main():
                             help="least wall-clock seconds a test run may take")
     run_parser.add_argument("--timeout-factor", type=float, default=10,
                             help="wall-clock limit of a test run as a multiple of its time on the unchanged tree")
-    run_parser.add_argument("--proof-timeout", type=int, default=1800, help="wall-clock seconds per proof")
+    run_parser.add_argument("--proof-timeout", type=int, default=1800,
+                            help="CPU seconds of each process of a proof")
+    run_parser.add_argument("--proof-wall", type=int, default=14400,
+                            help="wall-clock seconds per proof, a backstop for a machine shared with other work")
     run_parser.add_argument("--baseline", type=Path,
                             help="outcome folder of a make test on the same tree (build/logs/results)")
-    run_parser.add_argument("--baseline-wait", type=int, default=5400,
+    run_parser.add_argument("--baseline-wait", type=int, default=14400,
                             help="seconds to wait for an outcome in the baseline folder")
     run_parser.add_argument("--record", action="store_true",
                             help="write each result and moved line into the table")
