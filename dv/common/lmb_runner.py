@@ -28,20 +28,42 @@ COVERAGE = bool(os.environ.get("LMB_COVERAGE"))
 COVERAGE_DATA = Path(os.environ.get("LMB_COVERAGE_DATA", BUILD / "coverage" / "data"))
 
 
-# Top levels whose testbenches read and drive their ports only. cocotb builds with
-# --public-flat-rw, which keeps every signal of the design visible and stops Verilator from
-# inlining or folding any of it. For these only the signals of the top module stay public.
-PORTS_ONLY = {"lmb_top"}
+# cocotb builds with --public-flat-rw, which makes every signal of the design public and
+# writable. Verilator must then assume that any of them can change between two evaluations,
+# so it cannot fold them and evaluates all the logic that reads them on every call of the
+# model, which is once per clock edge and per write from Python. We build without it: the
+# inputs of the top module (ports ending in _i or _ni) are public and writable, its outputs
+# public and read-only, and the other signals a testbench reads are listed here per top level
+# as (module, signal), read-only. LMB_PUBLIC_ALL=1 builds with every signal public and
+# writable, for probing by hand.
+INPUTS = ("*_i", "*_ni")
+OUTPUTS = ("*_o", "*_no")
+READ_SIGNALS = {
+    "tb_sched": [("lmb_sched_sc", "drain_q")],
+    "lmb_cfg_seq_formal": [("lmb_cfg_seq_formal", name) for name in ("open_q", "hold_q", "held_q")],
+    "lmb_link_tx_formal": [("lmb_link_tx_formal", name) for name in ("replayed", "resp_out", "seq")]
+    + [("lmb_link_tx", "stored")],
+}
+PUBLIC_ALL = bool(os.environ.get("LMB_PUBLIC_ALL"))
 
 
 class Verilator(cocotb_runner.Verilator):
-    ports_only = False
-
     def _build_command(self):
         commands = super()._build_command()
-        if self.ports_only:
+        if not PUBLIC_ALL:
             commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
         return commands
+
+
+def public_control(toplevel):
+    """Verilator control file that makes the ports of the top module and the listed signals
+    public."""
+    lines = ["`verilator_config"]
+    lines += [f'public_flat_rw -module "{toplevel}" -var "{pattern}"' for pattern in INPUTS]
+    lines += [f'public_flat_rd -module "{toplevel}" -var "{pattern}"' for pattern in OUTPUTS]
+    lines += [f'public_flat_rd -module "{module}" -var "{signal}"'
+              for module, signal in READ_SIGNALS.get(toplevel, [])]
+    return "\n".join(lines) + "\n"
 
 
 def build_env(jobs=None):
@@ -127,19 +149,18 @@ def run_sim(name, toplevel, test_module, test_dir, sources=(), filelists=(),
         args += ["--coverage-line", "--coverage-user"]
     build_env(build_jobs)
     runner = Verilator()
-    runner.ports_only = toplevel in PORTS_ONLY
     # Tests that share a build run in parallel under pytest-xdist, so the build is locked
     build_dir.mkdir(parents=True, exist_ok=True)
-    if runner.ports_only:
+    if not PUBLIC_ALL:
         args.append("public_ports.vlt")
     with open(build_dir / ".build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         start, start_cpu = time.monotonic(), cpu_seconds()
         # Written only when it changes, because a newer control file makes Verilator
         # generate the model again
-        if runner.ports_only:
+        if not PUBLIC_ALL:
             control = build_dir / "public_ports.vlt"
-            text = f'`verilator_config\npublic_flat_rw -module "{toplevel}" -var "*"\n'
+            text = public_control(toplevel)
             if not control.exists() or control.read_text() != text:
                 control.write_text(text)
         # Verilator runs in the build folder and gets every path relative to it, so that a
