@@ -15,9 +15,17 @@ from cocotb_tools.runner import get_results
 ROOT = Path(__file__).resolve().parents[2]
 BUILD = Path(os.environ.get("LMB_BUILD", ROOT / "build"))
 
+# Verilator writes functions of up to about 40,000 lines for the clocked logic of a large
+# model when only its ports are public, and gcc takes minutes on each of them at -O2.
+# Splitting them at this many statements cuts the CPU time of the lmb_top build by about a
+# quarter, and the run time does not change measurably.
+SPLIT_STATEMENTS = 2000
+
 # The model code is compiled with -O2, and the code that runs once at start-up
 # (constructors, initial values) with -O0, where -O2 costs minutes on the top level.
-# MAKEFLAGS is set whole, so that no jobserver of an outer make leaks into the build.
+# At -O1 the lmb_top model built in 60% of the CPU time of -O2 without the split, but a
+# top-level test ran 40% longer, so -O2 costs less in all. MAKEFLAGS is set whole, so that
+# no jobserver of an outer make leaks into the build.
 MAKE_FLAGS = "OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0"
 BUILD_JOBS = int(os.environ.get("LMB_BUILD_JOBS", "4"))
 LOGS = BUILD / "logs"
@@ -144,7 +152,8 @@ def run_sim(name, toplevel, test_module, test_dir, sources=(), filelists=(),
     all_sources += [str(s) for s in sources]
     build_dir = BUILD / name
     args = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-            "--x-assign", "unique", "--x-initial", "unique", *build_args]
+            "--x-assign", "unique", "--x-initial", "unique",
+            "--output-split-cfuncs", str(SPLIT_STATEMENTS), *build_args]
     if coverage or COVERAGE:
         args += ["--coverage-line", "--coverage-user"]
     build_env(build_jobs)
