@@ -105,9 +105,12 @@ File                             Contents
 Cost
 ----
 
-Instrumentation makes the builds about a quarter longer and a top-level run
-14% longer. We measured one unit model and the lmb_top model in CPU seconds
-on a shared machine.
+Instrumentation adds about 1% to the build of the lmb_top model and 15% to a
+top-level run. We built the lmb_top model twice, plain and with coverage,
+both with only its ports public and without the function split of
+``lmb_runner``, and ran ``test_reconfig`` ``swap_read_load`` on the two models
+side by side, twice, on a machine shared with other builds. Figures are CPU
+seconds, user and system.
 
 .. list-table::
    :header-rows: 1
@@ -117,29 +120,21 @@ on a shared machine.
      - Plain
      - With coverage
      - Change
-   * - Build of the refresh unit model, ``make -j 2``
-     - 58
-     - 73
-     - +25%
-   * - ``test_refresh[modes]``
-     - 71.7
-     - 71.8
-     - 0%
    * - C++ of the lmb_top model
-     - 95 MB
-     - 117 MB
-     - +23%
-   * - Build of the lmb_top model, ``make -j 2``
-     - 939
-     - about 1,160
-     - +24%
-   * - ``test_reconfig`` ``swap_read_load``
-     - 88.7
-     - 101.3
-     - +14%
+     - 94 MB
+     - 109 MB
+     - +16%
+   * - Build of the lmb_top model, ``make -j 2`` and ``-j 3``
+     - 1,184
+     - 1,195
+     - +1%
+   * - ``test_reconfig`` ``swap_read_load``, two runs
+     - 43.9, 46.2
+     - 52.6, 51.2
+     - +15%
 
-The instrumented lmb_top build was stopped once and finished from its
-objects, so its figure adds the share of the first attempt by object count.
-The refresh unit's run costs nothing more, and a top-level run costs 14% more,
-because its model takes most of the time. A top-level run leaves a data file
-of about 370 KB, and merging and checking two of them takes about a second.
+The run figures move with the load of the machine. The same run with
+coverage took 34.1 CPU seconds at a quieter time. An earlier measurement of
+the refresh unit, on a model with every signal public, found no run-time cost
+and a quarter more build time. A top-level run leaves a data file of about
+370 KB, and merging and checking two of them takes about a second.
