@@ -35,11 +35,12 @@ BUILD_TIMEOUT = 3600
 LONG = 300
 COPY_IGNORE = shutil.ignore_patterns(".git", "build", "sim_build", "__pycache__", ".venv")
 
-# Expected run seconds of a test, from the table that orders make test
-_spec = spec_from_file_location("lmb_dv_conftest", ROOT / "dv" / "conftest.py")
-_conftest = module_from_spec(_spec)
-_spec.loader.exec_module(_conftest)
-expected_seconds = _conftest.expected_seconds
+# Expected run seconds of a test, from the table that orders make test. It is loaded from its
+# file, because eqy runs this script with a Python that has no pytest.
+_spec = spec_from_file_location("lmb_run_times", ROOT / "dv" / "common" / "lmb_run_times.py")
+_run_times = module_from_spec(_spec)
+_spec.loader.exec_module(_run_times)
+expected_seconds = _run_times.expected_seconds
 
 CONDITION = re.compile(r"\b(if|while)\s*\(")
 VALID_ASSIGN = re.compile(r"^(\s*(?:assign\s+)?[\w.\[\]:]*valid\w*(?:\[[^\]]*\])*\s*(?:<=|=)\s*)(.+?)(;\s*)$")
