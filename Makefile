@@ -80,11 +80,12 @@ lint-%: rtl/%.f rtl/lint_waivers.vlt
 
 # make test first builds every testbench model, one test per model, BUILD_WORKERS at
 # once with BUILD_JOBS compilers each, and then runs every test on the finished models,
-# longest first (dv/conftest.py), one per core. Each test's simulator output is kept in
-# build/logs, and each outcome with its run time in build/logs/results. Pytest exits with 5
-# when it collected no test, which fails here like any other error. make test runs the seeds
-# of CI and make regress every seed (LMB_REGRESS), both on models built with line and
-# branch coverage unless COVERAGE=0, one data file per simulation in build/coverage/data.
+# longest first (dv/common/lmb_run_times.py), one per core. Each test's simulator output
+# is kept in build/logs, and each outcome with its run and CPU seconds in
+# build/logs/results. Pytest exits with 5 when it collected no test, which fails here like
+# any other error. make test runs the seeds of CI and make regress every seed
+# (LMB_REGRESS), both on models built with line and branch coverage unless COVERAGE=0, one
+# data file per simulation in build/coverage/data.
 LOGS := $(BUILD)/logs
 RESULTS := $(LOGS)/results
 COVERAGE_DIR := $(BUILD)/coverage

@@ -378,7 +378,7 @@ class Limit:
     """Wall-clock limit of one test run: a multiple of the test's run time on the unchanged
     tree, and never less than the floor. Under --baseline that time comes from the outcome of
     make test as soon as it is there, and until then from the expected run time of
-    dv/conftest.py."""
+    dv/common/lmb_run_times.py."""
 
     def __init__(self, test, args, measured=None):
         self.test, self.args, self.measured = test, args, measured
