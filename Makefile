@@ -104,7 +104,8 @@ SUITE_ENV = $(if $(filter 1,$(COVERAGE)),LMB_COVERAGE=1 LMB_COVERAGE_DATA=$(COVE
 define run_suite
 	@rm -rf $(LOGS) $(COVERAGE_DIR)/data; mkdir -p $(RESULTS); status=0; start=$$(date +%s); \
 	$(SUITE_ENV) $(1) LMB_BUILD_ONLY=1 LMB_BUILD_JOBS=$(BUILD_JOBS) $(PYTHON) -m pytest dv/unit dv/top \
-	  -n $(BUILD_WORKERS) -p no:cacheprovider -q -rfE > $(LOGS)/build_pass.log 2>&1 || { \
+	  -n $(BUILD_WORKERS) --dist load --maxschedchunk 1 -p no:cacheprovider -q -rfE \
+	  > $(LOGS)/build_pass.log 2>&1 || { \
 	  grep -E "^(FAILED|ERROR)" $(LOGS)/build_pass.log; status=1; \
 	  echo "$@: a model does not build, log in $(LOGS)/build_pass.log"; }; \
 	echo "$@: models built in $$(( $$(date +%s) - start )) s, $$(awk '{cpu += $$3} END {printf "%.0f", cpu}' \

@@ -12,10 +12,13 @@ sys.path.insert(0, str(Path(__file__).resolve().parent / "common"))
 
 from lmb_run_times import expected_seconds  # noqa: E402
 
-# Models with the longest builds, which the build pass starts first. Every top-level test
-# runs on the one lmb_top model of run_top, so one of them builds it for all.
-BUILD_FIRST = ["dv/top/", "dv/unit/timing", "dv/unit/sched", "dv/unit/queues", "dv/unit/rdret",
-               "dv/unit/admit", "dv/unit/refresh", "dv/unit/cfg", "dv/unit/wdata"]
+# Models with the longest builds, which the build pass starts first, in the order of their
+# CPU seconds in a make ci on two cores (lmb_top about 1,300, the scheduler's two models
+# 600 to 1,100, the timing unit's two 400 each, every other model under 200). Every
+# top-level test runs on the one lmb_top model of run_top, so one of them builds it for all.
+BUILD_FIRST = ["dv/top/", "dv/unit/sched/test_sched.py::test_sched_rtl_timing", "dv/unit/sched",
+               "dv/unit/timing", "dv/unit/admit", "dv/unit/queues", "dv/unit/rdret",
+               "dv/unit/formal_twins/test_cfg_twins", "dv/unit/refresh", "dv/unit/cfg"]
 
 
 # Seeds that CI runs, per test and leading parameters: the first this many of the test's cases
