@@ -77,7 +77,9 @@ is (gold) with a copy that carries the fault of the row (gate), written by
 ``scripts/mutants.py apply``, which refuses a row whose old text it cannot
 find. A row that names a proof is judged by it alone: ``equivalent`` when eqy
 proves the designs equal, and a failure when it does not or runs past its
-limit (30 minutes).
+limit. The limit is 30 minutes of CPU time for each process of the proof, so
+that a busy machine cannot stop a proof that would finish, and four hours of
+wall time backstop it.
 
 A small harness around the unit holds its reset in the first cycle, which
 puts both designs in their reset state. Where a port carries a payload with a
@@ -177,7 +179,10 @@ the unchanged tree from the ``make test`` beside it, and runs
 ``MUTANT_JOBS_AFTER`` copies (four on eight cores) once that has ended. A
 mutant run stops the cocotb regression at its first failing test
 (``COCOTB_MAX_FAILURES=1``), so a killed row ends within seconds and most of
-its cost is the build of its model, which ccache shortens.
+its cost is the build of its model, which ccache shortens. A copy is built
+with the options of ``make test`` (with coverage under ``make ci``), so the
+cache gives it every object of that build that the fault leaves unchanged,
+and the coverage data of a copy stays in the copy.
 
 Each row prints the CPU seconds of its lint, model build and test run, or of
 its proof, and the run ends with their sum. A row names a single test case

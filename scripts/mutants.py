@@ -8,6 +8,7 @@ import glob
 import os
 import random
 import re
+import resource
 import shutil
 import signal
 import subprocess
@@ -34,11 +35,12 @@ BUILD_TIMEOUT = 3600
 LONG = 300
 COPY_IGNORE = shutil.ignore_patterns(".git", "build", "sim_build", "__pycache__", ".venv")
 
-# Expected run seconds of a test, from the table that orders make test
-_spec = spec_from_file_location("lmb_dv_conftest", ROOT / "dv" / "conftest.py")
-_conftest = module_from_spec(_spec)
-_spec.loader.exec_module(_conftest)
-expected_seconds = _conftest.expected_seconds
+# Expected run seconds of a test, from the table that orders make test. It is loaded from its
+# file, because eqy runs this script with a Python that has no pytest.
+_spec = spec_from_file_location("lmb_run_times", ROOT / "dv" / "common" / "lmb_run_times.py")
+_run_times = module_from_spec(_spec)
+_spec.loader.exec_module(_run_times)
+expected_seconds = _run_times.expected_seconds
 
 CONDITION = re.compile(r"\b(if|while)\s*\(")
 VALID_ASSIGN = re.compile(r"^(\s*(?:assign\s+)?[\w.\[\]:]*valid\w*(?:\[[^\]]*\])*\s*(?:<=|=)\s*)(.+?)(;\s*)$")
@@ -303,15 +305,19 @@ class Result(NamedTuple):
     cpu: float = 0.0
 
 
-def run_counted(command, cwd, env, log_path, limit):
+def run_counted(command, cwd, env, log_path, limit, cpu_limit=None):
     """Run command in a process group of its own with its output in log_path. limit() gives
-    the wall-clock limit in seconds, and may grow while the command runs. Returns the exit
-    code, or None on a time-out, the wall seconds and the CPU seconds of the command and
-    every child it waited for."""
+    the wall-clock limit in seconds, and may grow while the command runs. cpu_limit bounds the
+    CPU seconds of each process of the group, which a busy machine does not change. Returns
+    the exit code, or None on a time-out, the wall seconds and the CPU seconds of the command
+    and every child it waited for."""
+    def bound_cpu():
+        resource.setrlimit(resource.RLIMIT_CPU, (cpu_limit, cpu_limit + 10))
+
     start = time.monotonic()
     with open(log_path, "w") as log:
         process = subprocess.Popen(command, cwd=cwd, env=env, stdout=log, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
+                                   start_new_session=True, preexec_fn=bound_cpu if cpu_limit else None)
     while True:
         pid, status, usage = os.wait4(process.pid, os.WNOHANG)
         if pid == 0 and time.monotonic() - start > limit():
@@ -327,10 +333,14 @@ def run_counted(command, cwd, env, log_path, limit):
 
 
 def test_env(tree, build_only=False):
-    env = dict(os.environ, LMB_ROOT=str(tree), LMB_BUILD=str(tree / "build"), COCOTB_MAX_FAILURES="1")
+    """Environment of a run in a copy. A copy keeps LMB_COVERAGE as it is set, so that under
+    make ci it is built with the flags of make test and the compiler cache holds most of its
+    objects, and its data stays in the copy."""
+    env = dict(os.environ, LMB_ROOT=str(tree), LMB_BUILD=str(tree / "build"), COCOTB_MAX_FAILURES="1",
+               LMB_COVERAGE_DATA=str(tree / "build" / "coverage" / "data"))
     env.setdefault("CCACHE_DIR", str(BUILD / "ccache"))
     env.pop("LMB_BUILD_ONLY", None)
-    env.pop("LMB_COVERAGE", None)
+    env.pop("LMB_RESULTS", None)
     if build_only:
         env["LMB_BUILD_ONLY"] = "1"
     return env
@@ -368,7 +378,7 @@ class Limit:
     """Wall-clock limit of one test run: a multiple of the test's run time on the unchanged
     tree, and never less than the floor. Under --baseline that time comes from the outcome of
     make test as soon as it is there, and until then from the expected run time of
-    dv/conftest.py."""
+    dv/common/lmb_run_times.py."""
 
     def __init__(self, test, args, measured=None):
         self.test, self.args, self.measured = test, args, measured
@@ -592,8 +602,9 @@ def run_job(rows, slots, args, reference_cpu):
     return results
 
 
-def prove(row, timeout, jobs):
-    """Run the row's eqy proof on the tree as it is."""
+def prove(row, timeout, jobs, wall):
+    """Run the row's eqy proof on the tree as it is. timeout bounds the CPU seconds of each
+    process of the proof, and wall its wall-clock seconds."""
     text, number, where = mutate(row, ROOT / row["file"])
     if text is None:
         return Result(where)
@@ -605,10 +616,13 @@ def prove(row, timeout, jobs):
     log = BUILD / "eqy" / f"{name}.log"
     log.parent.mkdir(parents=True, exist_ok=True)
     command = ["eqy", "-f", "-j", str(jobs), "-d", str(work), proof.name]
-    code, seconds, cpu = run_counted(command, proof.parent, None, log, lambda: timeout)
+    code, seconds, cpu = run_counted(command, proof.parent, None, log, lambda: wall, cpu_limit=timeout)
     if code is None:
         return Result("undecided", number, seconds, "", cpu)
-    proved = code == 0 and "Successfully proved designs equivalent" in log.read_text(errors="replace")
+    text = log.read_text(errors="replace")
+    proved = code == 0 and "Successfully proved designs equivalent" in text
+    if not proved and re.search(r"CPU time limit|SIGXCPU|signal 24|code -24", text):
+        return Result("undecided", number, seconds, "CPU limit", cpu)
     return Result("equivalent" if proved else "not proved", number, seconds, "", cpu)
 
 
@@ -664,7 +678,8 @@ def run(args):
               f"{result.cpu:.0f} CPU s, {time.monotonic() - started:.0f} s after the start", flush=True)
 
     with ThreadPoolExecutor(args.proofs) as pool, ThreadPoolExecutor(max(1, len(simulated))) as sims:
-        proofs = {pool.submit(prove, row, args.proof_timeout, args.proof_jobs): row["id"] for row in proved}
+        proofs = {pool.submit(prove, row, args.proof_timeout, args.proof_jobs, args.proof_wall): row["id"]
+                  for row in proved}
         running = [sims.submit(run_job, job, slots, args, reference_cpu)
                    for job in jobs(simulated, args.baseline is not None)]
         for future in as_completed(running):
@@ -762,10 +777,13 @@ def main():
                             help="least wall-clock seconds a test run may take")
     run_parser.add_argument("--timeout-factor", type=float, default=10,
                             help="wall-clock limit of a test run as a multiple of its time on the unchanged tree")
-    run_parser.add_argument("--proof-timeout", type=int, default=1800, help="wall-clock seconds per proof")
+    run_parser.add_argument("--proof-timeout", type=int, default=1800,
+                            help="CPU seconds of each process of a proof")
+    run_parser.add_argument("--proof-wall", type=int, default=14400,
+                            help="wall-clock seconds per proof, a backstop for a machine shared with other work")
     run_parser.add_argument("--baseline", type=Path,
                             help="outcome folder of a make test on the same tree (build/logs/results)")
-    run_parser.add_argument("--baseline-wait", type=int, default=5400,
+    run_parser.add_argument("--baseline-wait", type=int, default=14400,
                             help="seconds to wait for an outcome in the baseline folder")
     run_parser.add_argument("--record", action="store_true",
                             help="write each result and moved line into the table")

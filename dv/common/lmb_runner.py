@@ -3,6 +3,7 @@
 import fcntl
 import os
 import re
+import resource
 import shutil
 import sys
 import time
@@ -14,9 +15,17 @@ from cocotb_tools.runner import get_results
 ROOT = Path(__file__).resolve().parents[2]
 BUILD = Path(os.environ.get("LMB_BUILD", ROOT / "build"))
 
+# Verilator writes functions of up to about 40,000 lines for the clocked logic of a large
+# model when only its ports are public, and gcc takes minutes on each of them at -O2.
+# Splitting them at this many statements cuts the CPU time of the lmb_top build by about a
+# quarter, and the run time does not change measurably.
+SPLIT_STATEMENTS = 2000
+
 # The model code is compiled with -O2, and the code that runs once at start-up
 # (constructors, initial values) with -O0, where -O2 costs minutes on the top level.
-# MAKEFLAGS is set whole, so that no jobserver of an outer make leaks into the build.
+# At -O1 the lmb_top model built in 60% of the CPU time of -O2 without the split, but a
+# top-level test ran 40% longer, so -O2 costs less in all. MAKEFLAGS is set whole, so that
+# no jobserver of an outer make leaks into the build.
 MAKE_FLAGS = "OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0"
 BUILD_JOBS = int(os.environ.get("LMB_BUILD_JOBS", "4"))
 LOGS = BUILD / "logs"
@@ -27,20 +36,42 @@ COVERAGE = bool(os.environ.get("LMB_COVERAGE"))
 COVERAGE_DATA = Path(os.environ.get("LMB_COVERAGE_DATA", BUILD / "coverage" / "data"))
 
 
-# Top levels whose testbenches read and drive their ports only. cocotb builds with
-# --public-flat-rw, which keeps every signal of the design visible and stops Verilator from
-# inlining or folding any of it. For these only the signals of the top module stay public.
-PORTS_ONLY = {"lmb_top"}
+# cocotb builds with --public-flat-rw, which makes every signal of the design public and
+# writable. Verilator must then assume that any of them can change between two evaluations,
+# so it cannot fold them and evaluates all the logic that reads them on every call of the
+# model, which is once per clock edge and per write from Python. We build without it: the
+# inputs of the top module (ports ending in _i or _ni) are public and writable, its outputs
+# public and read-only, and the other signals a testbench reads are listed here per top level
+# as (module, signal), read-only. LMB_PUBLIC_ALL=1 builds with every signal public and
+# writable, for probing by hand.
+INPUTS = ("*_i", "*_ni")
+OUTPUTS = ("*_o", "*_no")
+READ_SIGNALS = {
+    "tb_sched": [("lmb_sched_sc", "drain_q")],
+    "lmb_cfg_seq_formal": [("lmb_cfg_seq_formal", name) for name in ("open_q", "hold_q", "held_q")],
+    "lmb_link_tx_formal": [("lmb_link_tx_formal", name) for name in ("replayed", "resp_out", "seq")]
+    + [("lmb_link_tx", "stored")],
+}
+PUBLIC_ALL = bool(os.environ.get("LMB_PUBLIC_ALL"))
 
 
 class Verilator(cocotb_runner.Verilator):
-    ports_only = False
-
     def _build_command(self):
         commands = super()._build_command()
-        if self.ports_only:
+        if not PUBLIC_ALL:
             commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
         return commands
+
+
+def public_control(toplevel):
+    """Verilator control file that makes the ports of the top module and the listed signals
+    public."""
+    lines = ["`verilator_config"]
+    lines += [f'public_flat_rw -module "{toplevel}" -var "{pattern}"' for pattern in INPUTS]
+    lines += [f'public_flat_rd -module "{toplevel}" -var "{pattern}"' for pattern in OUTPUTS]
+    lines += [f'public_flat_rd -module "{module}" -var "{signal}"'
+              for module, signal in READ_SIGNALS.get(toplevel, [])]
+    return "\n".join(lines) + "\n"
 
 
 def build_env(jobs=None):
@@ -51,6 +82,13 @@ def build_env(jobs=None):
         os.environ.setdefault("CCACHE_DIR", str(BUILD / "ccache"))
         os.environ.setdefault("CCACHE_NOHASHDIR", "1")
     cocotb_runner.MAX_PARALLEL_BUILD_JOBS = jobs or BUILD_JOBS
+
+
+def cpu_seconds():
+    """User and system seconds of the processes this one has waited for: Verilator, make and
+    the compilers of a build."""
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
 
 
 def node_name():
@@ -114,24 +152,24 @@ def run_sim(name, toplevel, test_module, test_dir, sources=(), filelists=(),
     all_sources += [str(s) for s in sources]
     build_dir = BUILD / name
     args = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-            "--x-assign", "unique", "--x-initial", "unique", *build_args]
+            "--x-assign", "unique", "--x-initial", "unique",
+            "--output-split-cfuncs", str(SPLIT_STATEMENTS), *build_args]
     if coverage or COVERAGE:
         args += ["--coverage-line", "--coverage-user"]
     build_env(build_jobs)
     runner = Verilator()
-    runner.ports_only = toplevel in PORTS_ONLY
     # Tests that share a build run in parallel under pytest-xdist, so the build is locked
     build_dir.mkdir(parents=True, exist_ok=True)
-    if runner.ports_only:
+    if not PUBLIC_ALL:
         args.append("public_ports.vlt")
     with open(build_dir / ".build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        start = time.monotonic()
+        start, start_cpu = time.monotonic(), cpu_seconds()
         # Written only when it changes, because a newer control file makes Verilator
         # generate the model again
-        if runner.ports_only:
+        if not PUBLIC_ALL:
             control = build_dir / "public_ports.vlt"
-            text = f'`verilator_config\npublic_flat_rw -module "{toplevel}" -var "*"\n'
+            text = public_control(toplevel)
             if not control.exists() or control.read_text() != text:
                 control.write_text(text)
         # Verilator runs in the build folder and gets every path relative to it, so that a
@@ -143,12 +181,12 @@ def run_sim(name, toplevel, test_module, test_dir, sources=(), filelists=(),
                      hdl_toplevel=toplevel, build_dir=build_dir, build_args=args + relative,
                      parameters=parameters or {}, defines=defines or {},
                      timescale=("1ps", "1ps"), waves=waves, always=False)
-        seconds = time.monotonic() - start
+        seconds, cpu = time.monotonic() - start, cpu_seconds() - start_cpu
     # Only a build that did work is worth a line, and Verilator skips an unchanged model
     if seconds > 5:
         LOGS.mkdir(parents=True, exist_ok=True)
         with open(LOGS / "builds.txt", "a") as out:
-            out.write(f"{name} {seconds:.0f}\n")
+            out.write(f"{name} {seconds:.0f} {cpu:.0f}\n")
     if os.environ.get("LMB_BUILD_ONLY") and not run_in_build_pass:
         import pytest
         pytest.skip(f"{name} built, run left out (LMB_BUILD_ONLY)")
