@@ -35,16 +35,20 @@ serves requests of 32 to 256 bytes.
   of each age and same-bank matrix is stored), a two-stage FR-FCFS scheduler
   (timeout, QoS class, row hit, age) pipelined as mode, candidate, pick and
   issue stages (the read or write mode registered a cycle ahead in a copy per
-  entry, the pick checked against the spacing the command on `cmd_o` leaves,
-  the issue stage checked exactly against the timing permissions), write
+  entry, the pick made on timing permissions formed a cycle further ahead
+  and checked against the spacing the commands before it leave, the issue
+  stage checked exactly against the timing permissions), the bursts of one
+  request chained in the issue stage at the DRAM's column spacing, write
   drain between water marks, closed, open and idle-timeout page policies, two
   command slots per memory cycle, and decisions reported to the queues from
   the command register.
 - Timing set A and B registers with every constraint of the interface
   specification tracked per bank, bank group, rank and sub-channel, and column
   spacings below 8 tCK applied as 8. Each limit is compared a cycle ahead into
-  a registered flag, so a permission is an AND of flags, and every rank and
-  bank group keeps its own copy of the bank limits next to its four banks.
+  a registered flag, so a permission is an AND of flags, and a second set of
+  flags a cycle further ahead gives the scheduler's pick stage the
+  permissions of the cycle its pick will issue in. Every rank and bank group
+  keeps its own copy of the bank limits next to its four banks.
 - Rank maintenance in lmb_refresh, offered to the scheduler's free command
   slot from registered offers and granted once the scheduler's registered
   yield keeps requests off the rank: all-bank refresh with postponement and pull-in
@@ -163,10 +167,8 @@ built or a weakness that was found, with its reason.
 | Whole design maps only with the ABC area script | With the speed script and a flattened design the final mapping ran almost four hours without finishing, so `syn/config.mk` keeps the hierarchy and uses the area script. The slack figures are thus of a netlist not sized for speed. |
 | Area | The previous version was 1,339,694 cells in `make synth`. Alone, `lmb_sched` is now 240,503 cells (the two 64 x 64 outrank matrices of its candidate stage), `lmb_timing` 188,020 (5,760 kept copies of the bank limits) and `lmb_queues` about 440,000. Past 40,000 cells, layout runs at reduced sizes (doc/physical.rst, Layout). |
 | Maintenance commands wait for the yield | The offers of lmb_refresh are registered, and the scheduler grants an offer only once the yield it registered from the previous cycle's offer keeps requests off the rank. A refresh, precharge, mode write or ZQ command therefore issues two memory cycles after the timing allows, or three when its rank has a command on `cmd_o` then. Power-down and self-refresh exit are not delayed. These delays were not measured again after the scheduler got its issue stage. |
-| Same-bank commands four cycles apart | Candidates of a bank that has a command in the issue stage or on `cmd_o` wait until the queue has counted it, so two commands to one bank are at least 4 memory cycles (16 tCK) apart, and separate row hits to one bank 20 tCK. The bursts of one 256-byte read are thus 16 tCK apart where T_CCD_L allows 12 at slot granularity. Worked through the RTL, not measured: a stream to a single bank fills about 47% of the data bus with 256-byte reads and 40% with 64-byte reads, against 67% that the DRAM allows. The default address map spreads consecutive blocks over sub-channels, ranks and banks, so the random and sequential figures are not affected. |
-| Latency target measured for 64-byte reads only | `test_perf` latency sends 64-byte reads. A 256-byte read is answered when its last burst is in, and the specification counts only T_RCD + CL + 8 as DRAM time, so the gaps between its bursts count against the 48 link cycles. Worked through the RTL, not measured: about 53.6 link cycles. |
-| Commands bound by a limit issue a cycle late | The scheduler's pick stage sees each timing permission a cycle before the issue stage that checks it, so every RD after its ACT, every turnaround and the first command after a wake-up or refresh issues one memory cycle after the limit allows (about T_XP plus five memory cycles for a read to a sleeping rank). The 2:1 mix figure moved from 77.9% to 77.8% with the change. |
-| Turnaround filter of the pick stage | Behind a column on `cmd_o` the pick stage refuses every change of direction, so a cross-rank RD behind a WR waits 12 tCK where T_WTR_RANK of 10 or less would allow it sooner (found by reading the RTL). |
+| Separate requests to one bank 20 tCK apart | The bursts of one request issue at the slot-rounded T_CCD_L (12 tCK for reads, T_CCD_L_WR of 44 tCK for writes at the reset timing), but two requests to one bank are 20 tCK apart, because stage one of the queues names the next winner of a bank only after the previous entry has been removed. `test_perf` single_bank_stream measures 256-byte reads to one bank against the 66.7% of the data bus that the DRAM allows and fails its floor of 95% of that limit (SINGLE_BANK_FIGURE); it stays in the suite as an expected failure. The default address map spreads consecutive blocks over sub-channels, ranks and banks, so the random and sequential figures are not affected. |
+| Look-ahead permissions pause after a bound change | In the cycle after any change of the timing bounds or the refresh mode (a swap window opening or closing, a power or refresh-rate commit), `ok_ahead_o` of lmb_timing permits nothing, so the scheduler's pick stage loses one cycle of picks at each such change. The issue stage still checks `ok_o`, so no limit is broken. |
 | Early WR read from the command bus | lmb_wdata reads the SRAM in the WR's own cycle, addressed from the scheduler's command register, so that register reaches the bank arbitration and `wdat_ready_o`. Alone the unit meets by +57.9 ps on that path with 30 % port delays; inside lmb_top it has not been timed. |
 | Power-down waits a little longer than needed | No PDE is decided until CL + 11 tCK after the rank's last RD and T_WR + 3 tCK after its last WR, rounded up to memory cycles, plus three cycles of the offer pipeline, a few cycles past the DDR5 minimum that the specification states. |
 | ZQCal Start can be late by one refresh | A due ZQCal Start goes ahead of any refresh that has room, but a refresh already under way finishes first, so the Start can come up to T_WR + T_RP + T_RFC after it fell due. |
@@ -174,7 +176,7 @@ built or a weakness that was found, with its reason.
 | ECC counts follow the responses | An event reaches its counter up to 64 register clock cycles after the last beat of its burst, so a count read right after a response can still be short. The tests read the counters once two reads agree. |
 | ECC log order within a memory cycle | Sectors of the two sub-channels decoded in the same memory cycle are logged in sub-channel order, so `LOG_ECC_ADDR` can name a burst of sub-channel 1 whose RD was 2 tCK earlier than the sub-channel 0 burst decoded beside it. The host ECC check of `test_ecc_random` accepts either burst of such a pair (seed 107 had one). |
 | Commit time-out shown only through settings | Traffic cannot hold a rank, so `test_reconfig` commit_timeout_rate, commit_timeout_retire and commit_timeout_register_reset provoke the time-out with T_RFC as long as tREFI and `COMMIT_WAIT` at 3,000 memory cycles (154 to 187 CPU s each). The reset value of 65,536 is only read back. |
-| Latency behind a refresh has no bound | `test_perf` latency runs 24 trials and judges each one that met no maintenance (19 in the last run) against 48 link cycles. The specification bounds only the wake-up time, so the trials whose read waited behind a refresh are reported as `latency_maintenance` and not judged. |
+| Latency behind maintenance judged with the held time excluded | `test_perf` latency judges every trial, and a trial whose read met a refresh or a wake-up has the time its rank was held excluded as the interface specification (Latency) states. That time is excluded as a whole, including the part of the read's own path through the block that overlaps it, so a slow restart after a refresh would be hidden unless it cost more than about 26 link cycles. Few trials meet a refresh (2 of 48 in a run of the test alone), and none meets a wake-up, because power-down is off in `test_perf`; the held-time rules for wake-ups are checked only by `test_perf_rules`. |
 | Commit figure is an upper bound | Neither event of the specification's commit count is visible at the ports, so `commit_latency` counts from the COMMIT write to the first command only the new set allows, or COMMIT_DONE if that is sooner. |
 | Commit-boundary proof bounded | `make formal` checks the sequencer against a model written from the commit rules, at every port, to depth 22 (659 s on a loaded machine), at a reduced size (timing limits up to 7 tCK, wait limits up to 3). A commit that names every group, a second live commit and a live commit after a later datapath reset lie beyond that depth and are checked only by the Verilator twin of each property. The `COMMIT_WAIT` register and its crossing are covered by the lmb_cfg unit test only. |
 | Held answer behind the committed copy covered only at random | The sequencer fix for a commit written just after a datapath reset and answered by the committed copy behind it has no directed unit test. The formal model and the random twin reach it. |
@@ -195,7 +197,8 @@ built or a weakness that was found, with its reason.
 | Layout sizes of three units not measured | `lmb_rdret` (158,658 cells at full size), `lmb_pktdec` (77,413) and `lmb_phyif` (52,967) now build at reduced sizes that lint clean (one sub-channel and 16 slots, two read lanes, one sub-channel and eight table entries), but they have not been synthesized at those sizes, so their cell counts are not known. `lmb_rdret` is expected to stay well above 40,000 cells, because its packer and the remaining read capture do not scale with any package size. `lmb_cfg` stays at 44,159 cells, because its bank-group map registers are written for three bits. |
 | Reduced layouts miss full-size fan-out | At layout size a limit bit of `lmb_timing` drives 16 bank trackers instead of 64, so a reduced layout does not show every full-size path. |
 | Gate-level checks not run on lmb_top | `make gls` and `make xcheck` pass and fail as they should on unit netlists (five `lmb_refresh` unit tests pass on its netlist and fail with one flop input tied), but neither has run on the whole design. The full netlist needs about 38 GB in Verilator and 19 GB to compile in Icarus, from the cost per cell measured on units, over the 12 GB limit of the targets. `make synth-gate` now builds a reduced `lmb_top` (8 slots, 16 read tags, 8 initialization entries, ports and address map unchanged), and `make gate-rtl` passes `random_data` on the RTL at those sizes, but the reduced netlist has not been synthesized yet, because the machine was taken by whole-design synthesis runs. It is expected at over 520,000 cells, about 7 GB for the Icarus compile and 14 GB for Verilator, so `make gls` needs a smaller build still, with one sub-channel or fewer bank groups, which the testbench would have to follow. |
-| Read-tag assertion at 16 tags | `make gate-rtl GLS_TESTCASE=random_data_backpressure` (seed 5, 8 slots) stops at 14,184 ns on `a_tag_cand_seen` in lmb_admit, a read in the compare stage with no free tag. A copy of the test with a monitor showed that the read is a scrub read. The take stage admits scrub reads, which need no tag, without a free one, but the assertion expects a candidate tag for every read, so it is stricter than the design. At full size it needs all 128 tags busy, which no run is known to reach. |
 | Gate-level checks are functional only | Both simulators ignore the delays of the ASAP7 cell models, and an X reported by `make xcheck` must be traced to its flop, because a gate passes an X that its other inputs would mask. |
-
+| Burst chain cases not in the suite | No suite test puts a burst chain under a refresh hold (the scheduler's refresh tests use 64-byte reads), and 256-byte streams over several bank groups have no test with a floor on their figure. Both were run once in copies of the scheduler unit test while the change was reviewed (a REFab at most 15 cycles after the hold, 92.4% of the data bus for writes and 100% for reads). |
+| One burst chain at a time | A pick that issues beside a running chain does not start a chain of its own, and when a maintenance offer is granted and the chain may use only the offer's slot, no column issues in that cycle. |
+| Water marks at the reduced gate-level size | At the 8 slots of `make synth-gate` both water-mark reset values are cut to 8, so a write drain lasts one cycle. The reduced sizes of `lmb_rdret` (one sub-channel), `lmb_pktdec` (two read lanes) and `lmb_phyif` (one sub-channel) are lint-checked only and were never simulated. |
 | Commit-boundary model shares the field copies | The formal model of the sequencer applies each group's settings with the same struct assignments as `lmb_cfg_seq`, because both copy the same fields. Its order, window, waits and answers are written from the commit rules. |
