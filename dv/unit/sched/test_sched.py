@@ -638,6 +638,199 @@ async def test_chain_class_change(dut):
     report("read to the bank of a waiting write chain", f"issued {wait} cycles after it was queued")
 
 
+def hold_bound(limits, *extra):
+    """Memory cycles from a hold to its refresh: the held banks close T_RAS after their last
+    ACT at worst, the refresh follows T_RP later (plus any extra limits), and PREab or PRE
+    and then the refresh each take an offer, a yield and a grant. Half of that is added as
+    margin."""
+    dram = -(-(limits["t_ras"] + limits["t_rp"] + sum(limits[k] for k in extra)) // 4)
+    return (dram + 2 * 3) * 3 // 2
+
+
+def chains_cut(reads, holds):
+    """Reads of several bursts that issued bursts both before and after the start of a hold."""
+    return sum(1 for r in reads if len(r.issue_cycles) > 1 and any(
+        min(r.issue_cycles) < start < max(r.issue_cycles) for start in holds))
+
+
+@cocotb.test()
+async def test_refresh_chain_hold(dut):
+    """Open page, 256-byte row hits to one bank of each rank, REF_TREFI 1200, POSTPONE 1.
+    Refreshes fall due while burst chains run. Every REFab follows its rank's hold within
+    the bound of hold_bound, no hold lasts longer, and the rank gets no ACT or RD while
+    held. The refresh model of the bench fails the test on any debt past its limit."""
+    b = bench(dut, seed=SEEDS["chain_refresh"], page="open", t_refi=1200, postpone=1, pullin=1)
+    targets = ((0, 2, 1, 0x1234), (1, 3, 2, 0x0456))
+    for i in range(1400):
+        rank, bg, ba, row = targets[i % 2]
+        b.rd_todo[0].append(Read(0, rank, bg, ba, row, b.rng.randrange(16), 0, 7))
+    holds = {rank: [] for rank in range(2)}
+    maint = dut.maint_o
+
+    def watch(bench_):
+        flat = maint.value.to_unsigned()
+        for rank, spans in holds.items():
+            held = flat >> (8 + rank) & 1  # maint_o[0].rank_hold
+            if held and (not spans or spans[-1][1] is not None):
+                spans.append([bench_.cycle, None])
+            if not held and spans and spans[-1][1] is None:
+                spans[-1][1] = bench_.cycle
+
+    b.hooks.append(watch)
+    await b.start()
+    await b.cycles(3200)
+    assert len(b.rd_todo[0]) > 0, "the reads ran out before the end of the window"
+    bound = hold_bound(b.limits)
+    waits, cut = [], 0
+    for rank in range(2):
+        refs = b.refabs[0][rank]
+        assert len(refs) >= 8, f"only {len(refs)} REFab to rank {rank}"
+        closed = [(start, end) for start, end in holds[rank] if end is not None]
+        spans = [(start, b.cycle if end is None else end) for start, end in holds[rank]]
+        for ref in refs:
+            inside = [start for start, end in spans if start <= ref <= end + 2]
+            assert inside, f"REFab of rank {rank} at cycle {ref} outside every hold"
+            wait = ref - inside[-1]
+            assert wait <= bound, f"REFab {wait} cycles after rank {rank} was held, bound {bound}"
+            waits.append(wait)
+        for start, end in closed:
+            assert end - start <= bound, f"rank {rank} held for {end - start} cycles from {start}"
+            late = [c for (c, _, cmd) in b.cmd_log[0]
+                    if start + 1 < c < end and cmd["rank"] == rank and cmd["name"] in ("RD", "ACT")]
+            assert not late, f"ACT or RD to rank {rank} while held: cycles {late}"
+        cut += chains_cut([r for r in b.done_reads + list(b.reads[0].values()) if r.rank == rank],
+                          [start for start, _ in closed])
+    assert cut > 0, "no hold started inside a burst chain"
+    report("refresh at its limit behind 256-byte row hits",
+           f"REFab at most {max(waits)} cycles after the rank was held (bound {bound}), "
+           f"{len(waits)} REFab, {cut} reads with bursts on both sides of a hold, "
+           f"{len(b.done_reads)} reads done")
+    for sc in range(2):
+        b.rd_todo[sc].clear()
+    await b.run_until_done(6000)
+
+
+@cocotb.test()
+async def test_same_bank_chain_hold(dut):
+    """2x mode with same-bank refresh, 256-byte row hits to bank indexes 1 and 3 of rank 0.
+    Every REFsb follows the hold of its index within the bound of hold_bound with
+    T_RRD_SB added, no ACT or RD reaches the held index, and the other index keeps
+    serving."""
+    b = bench(dut, seed=SEEDS["chain_same_bank"], page="open", t_refi=2400, postpone=1,
+              pullin=1, mode_2x=True, same_bank=True)
+    for i in range(1400):
+        bg, ba, row = (2, 1, 0x1234) if i % 2 else (5, 3, 0x4321)
+        b.rd_todo[0].append(Read(0, 0, bg, ba, row, b.rng.randrange(16), 0, 7))
+    holds = {ba: [] for ba in range(4)}
+    maint = dut.maint_o
+
+    def watch(bench_):
+        flat = maint.value.to_unsigned()
+        for ba, spans in holds.items():
+            held = flat >> ba & 1  # maint_o[0].bank_hold, rank 0
+            if held and (not spans or spans[-1][1] is not None):
+                spans.append([bench_.cycle, None])
+            if not held and spans and spans[-1][1] is None:
+                spans[-1][1] = bench_.cycle
+
+    b.hooks.append(watch)
+    await b.start()
+    await b.cycles(3200)
+    assert len(b.rd_todo[0]) > 0, "the reads ran out before the end of the window"
+    bound = hold_bound(b.limits, "t_rrd_sb")
+    refsb = [(c, ba) for (c, sc, rank, ba) in b.refsbs if sc == 0 and rank == 0]
+    waits, served, cut = [], 0, 0
+    for ba, other in ((1, 3), (3, 1)):
+        assert sum(1 for _, x in refsb if x == ba) >= 8, f"index {ba}: too few REFsb {refsb}"
+        closed = [(start, end) for start, end in holds[ba] if end is not None]
+        for start, end in closed:
+            done = [c for c, x in refsb if x == ba and start <= c <= end + 1]
+            assert done, f"hold of index {ba} from cycle {start} ended without a REFsb"
+            assert done[0] - start <= bound, \
+                f"REFsb {done[0] - start} cycles after the hold of index {ba}, bound {bound}"
+            waits.append(done[0] - start)
+            cmds = [(c, cmd) for (c, _, cmd) in b.cmd_log[0]
+                    if start + 1 < c < done[0] and cmd["rank"] == 0]
+            late = [c for c, cmd in cmds if cmd["ba"] == ba and cmd["name"] in ("RD", "ACT")]
+            assert not late, f"ACT or RD to held index {ba}: cycles {late}"
+            served += sum(1 for _, cmd in cmds if cmd["ba"] == other and cmd["name"] == "RD")
+        cut += chains_cut([r for r in b.done_reads + list(b.reads[0].values()) if r.ba == ba],
+                          [start for start, _ in closed])
+    assert served > 0, "the other bank index did not serve while one was held"
+    assert cut > 0, "no hold started inside a burst chain"
+    report("same-bank refresh behind 256-byte row hits",
+           f"REFsb at most {max(waits)} cycles after the hold (bound {bound}), {len(refsb)} REFsb, "
+           f"{served} RD to the other index while one was held, {cut} reads with bursts on "
+           f"both sides of a hold, {len(b.done_reads)} reads done")
+    for sc in range(2):
+        b.rd_todo[sc].clear()
+    await b.run_until_done(6000)
+
+
+def bus_share(b, name, after):
+    """Data-bus share of the RD or WR of sub-channel 0 from the first to the end of the last."""
+    issued = [tck_of(cycle, slot) for cycle, slot, c in b.cmd_log[0]
+              if c["name"] == name and cycle > after]
+    assert all(c["bc8"] == 0 for _, _, c in b.cmd_log[0] if c["name"] == name)
+    return len(issued), 8 * len(issued) / (issued[-1] + 8 - issued[0])
+
+
+def stream_floor(b, limit, requests):
+    """Share floor of a stream of 256-byte requests over eight bank groups. T_CCD_S lets
+    the bus run full while bursts of several bank groups wait. At the end of the stream the
+    last request's three later bursts can be left alone at the slot-rounded limit of their
+    bank group, and five points below that are left as margin."""
+    data = 8 * 4 * requests
+    tail = 3 * (slot_rounded(b.limits[limit]) - 8)
+    return data / (data + tail) - 0.05
+
+
+@cocotb.test()
+async def test_chain_streams(dut):
+    """Open page. 32 row-hit reads of 256 bytes over the eight bank groups of rank 0, then
+    32 writes of 256 bytes to the closed banks of rank 1, queued with traffic off so that a
+    drain (water marks 2 and 8) serves them. The data-bus share of each stream, from its
+    first burst to the end of its last, must reach the floor of stream_floor."""
+    b = bench(dut, seed=SEEDS["chain_streams"], page="open", wm=(2, 8), refresh=False)
+    for bg in range(8):
+        b.rd_todo[0].append(Read(0, 0, bg, 0, 0x300 + bg, 0, 0, 1))
+    await b.start()
+    await b.run_until_done(2000)
+
+    start = b.cycle
+    reads = [Read(0, 0, i % 8, 0, 0x300 + i % 8, 1 + i // 8, 0, 7) for i in range(32)]
+    b.rd_todo[0].extend(reads)
+    await b.run_until_done(4000)
+    acts = [cycle for cycle, _, c in b.cmd_log[0] if c["name"] == "ACT" and cycle > start]
+    assert not acts, f"ACT among the row hits at cycles {acts}"
+    read_count, read_share = bus_share(b, "RD", start)
+    assert read_count == 128
+
+    b.traffic = 0
+    await b.cycles(4)
+    writes = [Write(0, 1, i % 8, i // 8, 0x500 + i, 0, 0xFF) for i in range(32)]
+    b.wr_todo[0].extend(writes)
+    await b.cycles(50)
+    assert all(w.push_cycle is not None for w in writes), "writes not queued"
+    start = b.cycle
+    b.traffic = 1
+    drain = dut.u_sched.g_sc[0].u_sc.u_cand.drain_q
+    await FallingEdge(dut.clk_i)
+    await FallingEdge(dut.clk_i)
+    assert int(drain.value), "no drain with 32 write slots queued"
+    await b.run_until_done(4000)
+    write_count, write_share = bus_share(b, "WR", start)
+    assert write_count == 128
+
+    read_floor = stream_floor(b, "t_ccd_l", 32)
+    write_floor = stream_floor(b, "t_ccd_l_wr", 32)
+    report("256-byte streams over eight bank groups",
+           f"reads {read_share:.3f} of the data bus (floor {read_floor:.3f}), "
+           f"writes {write_share:.3f} (floor {write_floor:.3f})")
+    assert read_share >= read_floor, f"read stream {read_share:.3f}, floor {read_floor:.3f}"
+    assert write_share >= write_floor, f"write stream {write_share:.3f}, floor {write_floor:.3f}"
+
+
 async def random_mix(dut, seed, page, limits=None):
     b = bench(dut, seed=seed, page=page, wm=(4, 12), limits=limits)
     rng = b.rng
