@@ -432,8 +432,6 @@ Limitations
   example an ACT that T_FAW holds back, leaves its command slot empty, and the
   pick stage of that cycle has already kept a second column or a second ACT of
   the rank out behind it.
-* As long as ``lmb_timing`` drives ``ok_ahead_o`` from ``ok_o``, a command that
-  waits for a limit issues one memory cycle after the limit allows it.
 * Separate requests to one bank are at least five memory cycles (20 tCK)
   apart, because stage one of the queue picks the bank's next winner only
   after the previous entry has been removed. Only one burst chain runs at a
@@ -540,6 +538,32 @@ nodes can run on different workers.
        waits, then 400 row hits of rank 1 arrive with an overdue row hit to
        the write's bank among them, which issues within 60 cycles of being
        queued
+   * - ``test_refresh_chain_hold``
+     - Open page, ``REF_TREFI`` 1200, ``POSTPONE`` 1, 256-byte row hits to one
+       bank of each rank of sub-channel 0, so that refreshes fall due while
+       burst chains run: at least eight REFab per rank, each within 49 cycles
+       of its rank being held, no hold longer than that, no ACT or RD to a
+       held rank, and at least one read with bursts on both sides of a hold.
+       The bound is T_RAS and T_RP (27 cycles) and three cycles of offer,
+       yield and grant for each of PREab and REFab, with half of that added
+       as margin
+   * - ``test_same_bank_chain_hold``
+     - 2x mode with ``SAME_BANK``, ``REF_TREFI`` 2400, ``POSTPONE`` 1,
+       256-byte row hits to bank indexes 1 and 3 of rank 0: at least eight
+       REFsb per index, each within 75 cycles of its index being held, no ACT
+       or RD to the held index, RD to the other index meanwhile, and at least
+       one read with bursts on both sides of a hold. The bound is that of
+       ``test_refresh_chain_hold`` with T_RRD_SB added
+   * - ``test_chain_streams``
+     - Open page. 32 row-hit reads of 256 bytes over the eight bank groups of
+       rank 0, then 32 writes of 256 bytes, one to each closed bank of rank 1,
+       queued with traffic disabled and served by a drain (water
+       marks 2 and 8). Data-bus share of each stream, from its first burst to
+       the end of its last, at least 93.8% for the reads and 85.5% for the
+       writes. Eight bank groups let T_CCD_S fill the bus, so the floors
+       allow only for the end of a stream, where the last request's three
+       later bursts can be left alone at T_CCD_L or T_CCD_L_WR (12 and 44
+       tCK), and then take five points off as margin
    * - ``test_turnaround_other_rank``
      - Open page, water marks 2 and 10, the banks of both ranks opened first.
        Twelve writes of rank 0 and eight row hits of rank 1 are queued with
@@ -550,9 +574,7 @@ nodes can run on different workers.
      - Open page. Four single reads to closed banks each issue their RD in the
        first slot T_RCD allows after their own ACT, and after a drain of rank
        0 writes the first RD of rank 0 issues in the first slot T_WTR_S
-       allows, both by the timing model. With ``lmb_timing`` this node is
-       marked as an expected failure (strict) while ``ok_ahead_o`` follows
-       ``ok_o``
+       allows, both by the timing model
    * - ``test_random_mix_*``
      - Random reads and writes of every size to 40 blocks, waits in both
        directions, urgent slots, starvation pulses, timeouts and priorities,
@@ -635,22 +657,26 @@ earlier command.
      - 20
    * - Last WR of a 256-byte write to the first WR of the next, same bank
      - 44
-     - 44 or 48
+     - 44
    * - RD of the other rank after the last WR of a drain (T_WTR_RANK is 10)
      - 10
      - 10
    * - RD after its own ACT (T_RCD is 36)
      - 36
-     - not met, see below
+     - 36
    * - First RD after the last WR of a drain to its rank (T_WTR_S is 48)
      - 48
-     - not met, see below
+     - 48
 
 A stream of 256-byte reads to one bank therefore fills 58.7% of the data bus,
-against 66.7% that T_CCD_L allows with the slots. With ``lmb_timing``,
-``test_limit_bound_first_slot`` is an expected failure while ``ok_ahead_o``
-follows ``ok_o``, and the WR that starts the next request to the bank is picked
-on a permission one cycle early, so it can come 48 tCK after the last one.
+against 66.7% that T_CCD_L allows with the slots.
+
+Burst chains under refresh and over several bank groups gave the same figures
+with both timing sources. Behind 256-byte row hits, a rank held for REFab got
+it at most 15 cycles later, and a bank index held for REFsb at most 13 cycles
+later. In the eight-bank-group streams of ``test_chain_streams``, the 256-byte
+row-hit reads filled 99.8% of the data bus and the 256-byte writes of the
+drain 91.4%.
 
 These runs use the reset timing set, write slots that are ready as soon as
 they are queued, and no same-block hazards, so they measure the scheduler

@@ -259,6 +259,15 @@ or its watchdog. Seeds are fixed in ``dv/tests/cases/seeds.txt``.
        a postponement limit of 2. The device model flags any late refresh.
      - R7
 
+The bursts of a 256-byte request follow one another in the scheduler's issue
+stage (scheduler document, Burst chain), and the top-level tests above do not
+control when a refresh hold meets such a chain or how requests spread over the
+bank groups. The scheduler's unit tests cover both (scheduler document,
+Verification). ``test_refresh_chain_hold`` and ``test_same_bank_chain_hold``
+run 256-byte row hits while REFab, or REFsb in 2x mode, falls due, and bound the
+time from each hold to its refresh. ``test_chain_streams`` sets a floor on the
+data-bus share of 256-byte reads and writes spread over eight bank groups.
+
 The environment has its own tests, which run without a simulator
 (``dv/env/test_env_selftest.py``). They check the host link against a
 loopback of itself with errors and lost flits, the device model against
