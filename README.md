@@ -143,6 +143,62 @@ whole set, which adds seeds 203, 205, 207, 208, 209 and 211 of `test_stress`,
 seeds 105 and 107 to 116 of `ecc_random_host` and seeds 102, 105 and 107 to
 116 of `ecc_random_scrub` (`dv/conftest.py`, `CI_SEEDS`).
 
+Every testbench model is built once per top level and parameter set, and all
+top-level tests share one lmb_top model. The models are built with only the
+ports of their top module public (and the few internal signals a testbench
+reads, listed in `dv/common/lmb_runner.py`), at `-O2` with Verilator's
+functions split at 2,000 statements, through ccache with its cache in
+`build/ccache`, which a clean clone starts empty. `make test` prints the CPU
+seconds of its model builds and of its test runs, each outcome file in
+`build/logs/results` holds a test's wall and CPU seconds, and `make ci` prints
+the wall and CPU seconds of every check and of the whole run.
+
+### CI time
+
+The `.ci/run` below ran on 21 December 2026 on a clean clone of this branch
+with an empty HOME, restricted to two of the eight cores (`taskset -c 0,1`) of
+a machine that other builds and simulations shared. All checks ran: `make
+lint`, `make elab`, `make formal` (six tasks), `make test` with coverage (290
+tests, all passed), `make figures`, `make coverage` (passed, with the listed
+shortfall of lmb_sched lines at 81.4%) and `make mutants-ci` (all 30 rows: 24
+killed and M009 survived as waived, but the five eqy proofs stopped at once,
+because the planted-fault tool imported pytest, which the Python that eqy runs
+it with does not have, so the run failed). That fault is fixed since.
+
+| Part | Wall s | CPU s |
+|---|---|---|
+| `make ci` in all | 5,680 | 11,107 |
+| `make test`: model builds (cold compiler cache) | 2,792 | 4,695 |
+| `make test`: test runs (290 tests) | 2,884 | 4,301 |
+| `make mutants-ci`, beside the tests (25 simulated rows; the proofs did not run) | 5,674 | 1,276 |
+| `make formal`, beside | 723 | 418 |
+| `make elab`, beside | 827 | 283 |
+| `make lint`, beside | 393 | 114 |
+
+After the run the five proofs were run alone (`scripts/mutants.py run --id`,
+all equivalent) and took 1,819 CPU s (M010 352, M012 342, M013 456, M021 503,
+M024 166), and the function split cut the lmb_top build from 1,195 to 889 CPU
+s and the scheduler's unit model from 1,100 to 707. With both, a two-core run
+is estimated at about 11,500 CPU s, or 5,800 to 6,000 s of wall time, within
+the 7,000 s it must fit in. The run above kept both cores busy (11,107 CPU s in
+5,680 s). No full `.ci/run` on eight cores was run for this version; from the
+same CPU seconds it is estimated at 1,300 to 1,600 s on an otherwise idle
+eight-core machine, within the 1,800 s target.
+
+The lmb_top model had been built with every signal of `lmb_top` itself public
+and writable, and cocotb builds unit models with every signal of the design so.
+Verilator then evaluates all logic that reads such a signal on every call of
+the model (its input-combinational region), which is once per clock edge and
+per write from Python. In `test_reconfig` swap_read_load 64% of the CPU time
+went there. With only the ports public the same test took 34.1 CPU s instead
+of 102.8 (both with coverage, measured with `perf`), and the scheduler's unit
+test `test_random_mix_closed` 47.5 CPU s instead of 103.4. Coverage adds about
+15% to a top-level run and 1% to the lmb_top build (doc/coverage.rst, Cost).
+At `-O1` the lmb_top model built in 723 CPU s instead of 1,195, but a
+top-level test ran 40% longer, so the models stay at `-O2`. Elaboration takes
+283 CPU s, and its long wall time in earlier runs came from the load of the
+machine.
+
 Outside CI, `make model` runs the Murphi models with rumur, `make synth`
 synthesis and static timing with the OpenROAD flow scripts on ASAP7, `make
 pnr` the layout of every unit in `PNR_TOPS` one after the other (the larger
@@ -171,22 +227,22 @@ built or a weakness that was found, with its reason.
 | Scrub hold only partly covered | The hold that keeps a scrub RD to `SCRUB_RATE` after the previous one was checked in the admission unit test and at the top level under the closed page policy at the reset timing (`test_scrub` scrub_walk, scrub_bandwidth_mix), and within the stress seeds; no directed top-level test uses the open page policy with scrub. |
 | ECC counts follow the responses | An event reaches its counter up to 64 register clock cycles after the last beat of its burst, so a count read right after a response can still be short. The tests read the counters once two reads agree. |
 | ECC log order within a memory cycle | Sectors of the two sub-channels decoded in the same memory cycle are logged in sub-channel order, so `LOG_ECC_ADDR` can name a burst of sub-channel 1 whose RD was 2 tCK earlier than the sub-channel 0 burst decoded beside it. The host ECC check of `test_ecc_random` accepts either burst of such a pair (seed 107 had one). |
-| Commit time-out shown only through settings | Traffic cannot hold a rank, so `test_reconfig` commit_timeout_rate, commit_timeout_retire and commit_timeout_register_reset provoke the time-out with T_RFC as long as tREFI and `COMMIT_WAIT` at 3,000 memory cycles (154 to 187 CPU s each). The reset value of 65,536 is only read back. |
+| Commit time-out shown only through settings | Traffic cannot hold a rank, so `test_reconfig` commit_timeout_rate, commit_timeout_retire and commit_timeout_register_reset provoke the time-out with T_RFC as long as tREFI and `COMMIT_WAIT` at 3,000 memory cycles (45 to 69 CPU s each in the two-core CI run). The reset value of 65,536 is only read back. |
 | Latency behind a refresh has no bound | `test_perf` latency runs 24 trials and judges each one that met no maintenance (19 in the last run) against 48 link cycles. The specification bounds only the wake-up time, so the trials whose read waited behind a refresh are reported as `latency_maintenance` and not judged. |
 | Commit figure is an upper bound | Neither event of the specification's commit count is visible at the ports, so `commit_latency` counts from the COMMIT write to the first command only the new set allows, or COMMIT_DONE if that is sooner. |
 | Commit-boundary proof bounded | `make formal` checks the sequencer against a model written from the commit rules, at every port, to depth 22 (659 s on a loaded machine), at a reduced size (timing limits up to 7 tCK, wait limits up to 3). A commit that names every group, a second live commit and a live commit after a later datapath reset lie beyond that depth and are checked only by the Verilator twin of each property. The `COMMIT_WAIT` register and its crossing are covered by the lmb_cfg unit test only. |
 | Held answer behind the committed copy covered only at random | The sequencer fix for a commit written just after a datapath reset and answered by the committed copy behind it has no directed unit test. The formal model and the random twin reach it. |
 | A request sent before a return commit is not held to status 5 | The specification lets such a request wait in the block past the exit refresh, so the tests accept either answer in class order, and wait for the answers to requests sent before the window opened before they write `COMMIT`. |
 | Upstream link has no margin at the read figure | In the random-read bandwidth run the upstream link is busy in 99.7% of its cycles. The read target is met, but a higher read rate could not be returned. |
-| CI takes longer than 30 minutes | The `.ci/run` of this version (clean clone, empty HOME, eight cores shared with a whole-design synthesis) took 2,796 s: model builds 1,000 s with a cold compiler cache, 290 tests in 1,785 s (all passed), `make mutants-ci` 2,730 s beside them (24 killed, 5 equivalent, M009 waived), `make elab` 755 s, `make formal` 545 s, `make lint` 392 s. Its coverage step failed on a cover point without evidence and its formal step on a status database that two sby tasks of one file shared; both are fixed after the run (`make formal` passes alone, the coverage report passes on the run's data), and the run was not repeated. CI on two cores was not run; from CPU seconds it is estimated at 8,000 to 9,100 s without the planted faults, over the 7,000 s it must fit in. |
-| Simulation slower than before | The slowdown was all in the lmb_top model, which cocotb built with every signal public. It is now built with only its own ports public: `test_reconfig` swap_read_load fell from 139.5 to 88.7 CPU s and `test_scrub` scrub_walk from 431.9 to 179.9. The unit testbenches are still built with every signal public, because some read internal signals, and that cost was not measured. |
-| Stress seeds are long | Each seed of `test_stress` ran 179 to 288 CPU s on a loaded machine, longer than the 3 minutes aimed at, so CI runs seeds 201 and 202 and `make regress` the rest. Traffic now reaches a rank while it is retired or returned to service. |
+| CI time shown on two cores only, and estimated | The `.ci/run` of 21 December 2026 on two cores of a shared machine took 5,680 s and 11,107 CPU s (Running, CI time), but its five eqy proofs stopped at once on a fault of the planted-fault tool (fixed since), so it failed. The proofs (1,819 CPU s, run alone afterwards) and the function split of the model builds came after it, so the two-core figure of this version (5,800 to 6,000 s) and the eight-core one (1,300 to 1,600 s) are estimates from CPU seconds. No eight-core run of this version was made. |
+| Testbenches see only listed internal signals | Every model is built with only its ports public, because a public writable signal made Verilator evaluate all logic that reads it on every call of the model (three times the CPU time in `test_reconfig` swap_read_load). A testbench that reads a signal below its top module fails to find it unless the signal is listed in `READ_SIGNALS` of `dv/common/lmb_runner.py`, and `LMB_PUBLIC_ALL=1` builds with every signal public for probing by hand. |
+| Stress seeds only in regress | Seeds 201 and 202 of `test_stress` took 78 and 82 CPU s in the two-core CI run, and CI runs those two while `make regress` runs the rest. Traffic now reaches a rank while it is retired or returned to service. |
 | Coverage of lmb_sched lines | `make ci` measures 96.8% of lines and 97.8% of branches over the whole RTL, and every unit reaches 90% except the lines of lmb_sched (82.3%, a listed shortfall in `dv/coverage/shortfalls.txt`): its unit tests do not reach the power-down, ZQ and NOP items of the command checker, and its violation branches are never taken by a correct design. |
 | ECC event counts are exact only up to 4,095 pending events | The memory side keeps two 12-bit pending counters; the logged address is that of the latest event of each kind. |
 | Link proofs are bounded | The replay-buffer properties hold to depths 16 to 30 (`make formal`); a full buffer and sequence wrap are reached only in simulation. |
 | Murphi models are cut down | The link model's default run has one flit in flight, and a run with two did not finish in ten minutes. The hazard model leaves out IDs, errors, several blocks and the second sub-channel (doc/link_model.rst, doc/hazard_model.rst). |
 | Planted fault M009 waived | The reset value of free `lmb_queues_wrq` entries can be seen only across the queues and the scheduler, which masks invalid entries, so no test can see it, and an eqy proof did not finish in 40 minutes. It is the only waiver. |
-| Admission proofs of the planted faults are long | The eqy proofs of M010, M012 and M013 are single ABC runs of 400 to 550 CPU s each, and took up to 845 s on a loaded machine against their 30-minute limit. |
+| Admission proofs of the planted faults are long | The eqy proofs of M010, M012 and M013 are single ABC runs of 342 to 456 CPU s each. Their limit is 30 minutes of CPU time per process, so a busy machine slows them but cannot stop them, with four hours of wall time as a backstop. |
 | Coverage counts of early returns | Verilator does not count a branch or case item whose only statement is `return`, so the timing and refresh functions were rewritten to return once, at the end (proved equivalent with Yosys), and their totals differ from earlier runs. |
 | Mode write after self-refresh exit in 2x mode | The specification makes the mode write the first command after SRX, so no refresh can pair the counts first, and the 2x refresh counts can be odd at that write. The DDR5 pairing rule was not checked for this case. |
 | Layout not finished for any unit | The full-size `lmb_link` (31,437 cells) passed placement, clock tree synthesis and global routing with the port delays taken from the register clock pins (doc/physical.rst, Constraints), and was stopped 70% through the first detailed-routing iteration with 2,914 violations left, because its 12 GB of memory were needed by other builds. No other unit of this version was laid out to the end, and the layout table is empty. |
