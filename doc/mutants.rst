@@ -406,3 +406,11 @@ is the build of its model, so the rows of the timing unit, whose model is the
 largest, cost 80 to 90 CPU seconds each and most others 6 to 30. The
 proofs of M010, M012 and M013 are one ABC process each (400 to 550 CPU
 seconds), so on a loaded machine they set the wall time of the whole run.
+
+In the two-core ``make ci`` of 21 December 2026 the 25 simulated rows gave
+the results of the table again (24 killed, M009 survived as waived) in 1,276
+CPU seconds, their lint, builds and runs together, with most objects of
+their builds served by the compiler cache. The proofs of that run stopped at
+once on a fault of the tool, which is fixed since, and the five proofs run
+alone afterwards were all equivalent in 1,819 CPU seconds (M010 352, M012
+342, M013 456, M021 503, M024 166).
