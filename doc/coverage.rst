@@ -56,19 +56,14 @@ and 97.9% of 94 branches without the exclusions. The eighth is the NOP item of
 that function only for commands other than NOP.
 
 Note that Verilator counts no branch or case item whose only statement is
-``return``. Such a point stays at zero however often a test reaches it, so a
-function is written to return once, at the end. The scheduler's command
-checker still has two functions of the other kind, ``cmd_allowed`` and
-``bank_state_allows``, whose 21 case items (the NOP item aside) are the whole
-of lmb_sched's line shortfall. The checker's own unit test
+``return``. Such a point stays at zero however often a test reaches it, so
+every function is written to return once, at the end. The scheduler's command
+checker was the last to change: its ``cmd_allowed`` and ``bank_state_allows``
+and the scheduler package's ``rank_level`` now assign a result and return it.
+With that rewrite and the checker's own unit test
 (``dv/unit/sched/test_sched_check.py``, described in Command scheduler
-(lmb_sched), Verification) reaches all 21 of them and every violation branch
-of the checker. The table gives lmb_sched's figures. The last two rows come
-from the ``dv/unit/sched`` tests alone, run on the coverage models outside
-``make test`` and reported with ``scripts/coverage.py``, first without and
-then with the checker's test and the NOP exclusion. Without them the unit
-tests already reach every line point of lmb_sched but the 22 case items, and
-``make ci`` reaches the same 82.3%, so its top-level runs add no line.
+(lmb_sched), Verification), lmb_sched went from 82.3% of lines and 92.5% of
+branches to 100% of both in ``make ci``.
 
 .. list-table::
    :header-rows: 1
@@ -77,22 +72,12 @@ tests already reach every line point of lmb_sched but the 22 case items, and
    * - Run
      - Lines
      - Branches
-   * - ``make ci``, before the checker's test
+   * - ``make ci``, before the checker's test and the rewrite
      - 82.3%
      - 92.5%
-   * - ``dv/unit/sched``, ``test_sched.py`` alone
-     - 102 of 124, 82.3%
-     - 133 of 146, 91.1%
-   * - ``dv/unit/sched``, with ``test_sched_check.py``
-     - 102 of 123, 82.9%
-     - 145 of 146, 99.3%
-
-The missed branch is the ``return`` of ``rank_level`` for a scrub read in the
-scheduler's package, which ``test_scrub_read_last`` reaches. We also rewrote
-the two checker functions to return once, on a copy of the tree that was not
-kept, and the checker's test then reached 35 of the checker's 36 line points,
-the NOP item being the one left. That rewrite belongs in the scheduler's RTL
-and has not been made, so the line figure stays a listed shortfall.
+   * - ``make ci`` of 21 December 2026, with both
+     - 130 of 130, 100%
+     - 164 of 164, 100%
 
 A figure under the target that the README's known-issues list carries has a
 row in ``dv/coverage/shortfalls.txt`` (unit, line or branch, and the reason).
