@@ -609,165 +609,93 @@ speed script runs five rounds of resynthesis, so every module finishes. Note
 that the area script does not size for speed, so the slack below is somewhat
 pessimistic against a speed mapping.
 
-The run took a copy of ``rtl/`` at 2026-12-20 23:29:54 UTC, with the first
-stage of rank maintenance (no same-bank refresh, power-down, ZQ or scrub
-walker). Yosys took 75 minutes and peaked at 3.7 GB, and the timing script 12
-minutes more, on the shared machine.
+The run below took a copy of ``rtl/`` at 2026-12-21 15:41:34 UTC, the version before
+the scheduler's burst chain and the look-ahead permissions of ``lmb_timing``.
+Yosys took 78 minutes and peaked at 4.7 GB, and the timing script 29 minutes
+more, of which 1,308 s were the electrical repair, on a machine shared with
+other builds. Every clock is met at both corners, and no endpoint has negative
+setup or hold slack.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 16 16 46
+   :widths: 18 14 14 54
 
    * - Block
      - Cells
      - Failing endpoints (WC)
-     - Worst path ending in the block (WC slack, ps)
+     - Worst setup path ending in the block (WC slack, ps)
    * - ``lmb_queues``
-     - 440,947
-     - 2,076
-     - -3077.9, ``u_refresh`` rank state through the maintenance offer and
-       the scheduler's pick into ``u_rdq.hit_q``
-   * - ``lmb_timing``
-     - 251,757
-     - 754
-     - -516.5, ``limits_q`` into ``ok_o`` of a sub-channel
+     - 394,409
+     - 0
+     - +592.7 on ``clk_mem_i``, ``u_queues.g_sc[1].u_rdq/valid_q[62]`` to ``u_queues.g_sc[1].u_rdq/u_order/upper_bank_q[115]``
    * - ``lmb_sched``
-     - 188,039
-     - 3,653
-     - -3128.5, ``u_refresh`` rank state ``state_q`` through ``maint_o``
-       and the arbitration into the bank idle counters ``idle_count_q``
+     - 250,856
+     - 0
+     - +598.3 on ``clk_mem_i``, ``u_refresh.g_sc[1].u_sc/g_rank[0].u_rank/offer_o[22]`` to ``u_sched.g_sc[1].u_sc/cmd_o[118]``
+   * - ``lmb_timing``
+     - 190,379
+     - 0
+     - +629.2 on ``clk_mem_i``, ``u_cfg/u_seq/mem_cfg_o[1016]`` to ``u_timing/g_sc[1].u_sc/g_group[0].flag_close[125]``
    * - ``lmb_rdret``
-     - 155,072
-     - 235
-     - -98.6 on ``clk_link_i``, ``u_reasm.rotate_q`` into ``complete_q``
+     - 158,420
+     - 0
+     - +355.9 on ``clk_link_i``, ``u_link.u_tx/una_q[3]`` to ``u_rdret/u_packer/cq_count_q[4]``
    * - ``lmb_admit``
-     - 93,378
+     - 93,923
      - 0
-     - 178.5
+     - +50.4 on ``clk_mem_i``, ``u_admit/u_tags/blocked_o[117]`` to ``u_admit/u_slots/rwait_q[286]``
    * - ``lmb_cfg``
-     - 85,632
+     - 84,634
      - 0
-     - 577.9 on ``pclk_i``
+     - +492.6 on ``pclk_i``, ``paddr_i[4]`` to ``u_cfg/u_regs/committed_q[2473]``
    * - ``lmb_pktdec``
-     - 77,429
+     - 76,826
      - 0
-     - 212.7
+     - +313.4 on ``clk_link_i``, ``u_pktdec.u_wr/u_align/ring_pos_q[0]`` to ``u_pktdec.u_wr/u_align/ring_pos_q[3]``
    * - ``lmb_phyif``
-     - 52,967
+     - 52,600
      - 0
-     - 474.7, from ``u_cfg.u_seq``
-   * - ``lmb_wdata``
-     - 38,850
-     - 0
-     - 889.0
+     - +546.5 on ``clk_mem_i``, ``u_cfg/u_seq/table_count_q[5]`` to ``u_phyif/g_sc[1].u_beats/rd_tl_q[263]``
    * - ``lmb_link``
-     - 31,061
+     - 36,709
      - 0
-     - 658.3
+     - +705.9 on ``clk_link_i``, ``tx_ready_i`` to ``u_link.u_tx/replay_o``
+   * - ``lmb_wdata``
+     - 32,109
+     - 0
+     - +737.2 on ``clk_mem_i``, ``u_sched.g_sc[0].u_sc/cmd_o[126]`` to ``u_wdata/g_bank[6].u_ram/g_col[0].u_macro/wd_in[130]``
    * - ``lmb_refresh``
-     - 3,634
-     - 116
-     - -2246.8, its own rank state through ``lmb_sched`` and back into
-       ``levels_q``
+     - 12,507
+     - 0
+     - +419.2 on ``clk_mem_i``, ``u_refresh.g_sc[1].u_sc/quiet_q[1]`` to ``u_refresh.g_sc[1].u_sc/quiet_q[3]``
    * - ``lmb_top``
-     - 1,419,037
-     - 6,834
+     - 1,384,027
+     - 0
      -
-
-The cell area is 195,455 um2 with the 56 RAM macros, of which 46,543 um2 are
-sequential cells.
 
 =========== ====== ========= ========= ========= =========
 Clock       Period Setup WC  Setup BC  Hold WC   Hold BC
 =========== ====== ========= ========= ========= =========
-clk_link_i  1739   -98.6     852.8     32.7      1.4
-clk_mem_i   1818   -3128.5   -572.1    -14.7     -8.6
-pclk_i      1818   196.0     467.8     21.7      9.3
+clk_link_i  1739   313.4     968.7     54.3      10.3
+clk_mem_i   1818   50.4      965.0     11.1      3.1
+pclk_i      1818   203.6     471.5     47.7      21.2
 =========== ====== ========= ========= ========= =========
 
-The memory clock misses by far more than any unit alone did, because in
-``lmb_top`` the maintenance offer of ``lmb_refresh`` and the scheduler's grant
-form one combinational loop of a memory cycle through both units: a rank state
-register drives ``maint_o``, the scheduler arbitrates it against the traffic
-pick and updates its bank counters and the queues' hit state, and its grant
-comes back into the refresh unit's levels. Registering the offer in
-``lmb_refresh`` cuts the loop, and the scheduler's second stage still needs a
-pipeline stage of its own. Inside the units, ``lmb_timing`` misses by 516.5 ps
-on the limit compares and ``lmb_rdret`` by 98.6 ps on the reassembly rotate.
-The negative hold figures are the port case described above. ``lmb_admit``,
-which missed by 236.1 ps on its own, meets timing here, because inside
-``lmb_top`` its inputs come straight from registers instead of the 30 % input
-delay.
+The cell area is 198,490 um2 with the RAM macros. The worst memory-clock
+path is inside ``lmb_admit``, from the tag table's blocked bits through the
+read-wait count of a new slot, and the scheduler's own worst path, from a
+maintenance offer into ``cmd_o``, has 598.3 ps to spare. Hold is positive at
+both corners, the smallest margin (3.1 ps at BC) on ``phy_rd_data_i`` into
+its first register in ``lmb_phyif``. Ports that feed a register straight are
+repaired for hold in layout in any case.
 
-The previous version, with rank maintenance complete and the re-timing
-below in place, was synthesized whole with the same configuration and timed as
-mapped. It had 1,339,694 cells and met the link clock by +220.5 ps and the
-register clock by +162.6 ps, and missed the memory clock by 1,139.1 ps with
-1,360 failing endpoints (313 in ``lmb_sched``, 1,024 in ``lmb_timing``, 23 in
-``lmb_refresh``). The worst path ran from ``use_write_q`` of sub-channel 0
-through the scheduler's column pick into ``cmd_o``, with about 1.2 ns of it in
-a chain of 21 ``BUFx2`` for the fan-out of that register and about 1.65 ns of
-logic after it. In ``lmb_timing`` each ``bounds_q`` bit drove the bank trackers
-of a sub-channel through one ``INVx1`` (-446.2 ps), and in ``lmb_refresh`` a
-rank's offer reached ``levels_q`` (-134.8 ps). The scheduler's pick stage was
-then split in two, the bank limits copied per rank and bank group, and the
-refresh levels formed ahead of the grant (the unit documents give the unit
-figures). A whole-design run of those sources was started and had not
-finished when they landed.
+A run of this version's sources, with the burst chain and the look-ahead
+permissions, was started on 21 December 2026 at 17:34 UTC and had not
+finished when they landed, so the table above is of the previous version.
 
-Units after re-timing
----------------------
-
-After the whole-design run above, the scheduler, the timing unit, the read
-return path and the write stage were re-timed, and each changed unit was
-synthesized alone with the defaults of ``syn/config.mk`` (hierarchy kept, ABC
-area script), ``make synth SYNTH_TOPS=<unit>``, on a machine shared with
-other builds. The figures are WC setup slack before layout, with the 30 %
-port delays of a unit alone.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 28 28 28
-
-   * - Unit
-     - Before
-     - After
-     - Worst path after
-   * - ``lmb_rdret``
-     - -139.6 ps (link clock), 454 failing endpoints, 154,993 cells,
-       29,871 um2
-     - +384.7 ps (link clock), +449.7 ps (memory clock), 158,658 cells,
-       30,195 um2
-     - ``rsp_ready_i`` into the read enable of the reassembly RAMs
-   * - ``lmb_wdata``
-     - +340.5 ps, 40,328 cells, 17,013 um2
-     - +57.9 ps, 32,051 cells, 16,233 um2
-     - ``cmd_i`` into ``wdat_ready_o``, port to port, because a WR now reads
-       the SRAM in its own cycle
-   * - ``lmb_timing``
-     - no figure: yosys-abc stopped with a segmentation fault while mapping
-       the module
-     - -442.1 ps, 1,280 failing endpoints, 180,237 cells, 22,011 um2
-     - a limit register bit driving the compares of 64 bank trackers through
-       one small inverter (about 1,500 ps of the path); the compare and flag
-       logic behind it takes about 630 ps
-   * - ``lmb_queues``
-     - +289.3 ps, 442,184 cells, 51,895 um2
-     - not finished
-     - before: ``rdq_push_i`` through the bank-table lookup and row compare
-       into ``u_rdq.hit_q``
-   * - ``lmb_sched``
-     - 187,661 cells, 18,451 um2, timing report not finished
-     - mapping not finished
-     -
-
-The fan-out path of ``lmb_timing`` is one the area script leaves unbuffered,
-and a copy of the limit registers per rank would halve it. A whole-design run
-of the sources before these changes was started as well, and yosys-abc
-stopped with the same segmentation fault in ``lmb_timing`` after 1 hour and
-49 minutes, and a run of the re-timed sources had not finished when they
-landed, so the whole-design figures above are still those of the first stage
-of rank maintenance.
+The unit documents keep the figures of each unit synthesized alone with
+``make synth SYNTH_TOPS=<unit>`` and the 30 % port delays. Those figures are
+of earlier sources than the runs above.
 
 Area
 ----
@@ -803,9 +731,9 @@ mapping of the flow receives.
      - The matrices store only the pairs above the diagonal, 16,128 flops,
        and the full matrices are rebuilt from them with wires.
 
-The mapping of neither unit finished within 40 minutes, so there is no cell
-area for them yet. For scale, ``lmb_rdret`` maps to 27,897 um2 with its 32
-register files and ``lmb_wdata`` to 17,778 um2 with its eight RAM macros.
+These counts are of earlier sources, before either unit was mapped alone.
+The mapped cell counts of every unit are those of the whole-design runs in
+`Whole design`_.
 
 Layout
 ------

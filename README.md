@@ -114,7 +114,7 @@ its coverage step reported the figures below but failed.
 | 256-byte reads to one bank, data-bus occupancy | 57.2% (bursts of a request 12 tCK apart, requests 20 tCK apart; the DRAM allows 66.7%) | none; the test's floor of 63.3% is missed and listed | `make test`, `dv/top/test_perf.py` single_bank_stream |
 | Timing-set commit under full random-read load, memory cycles (upper bound of the specification's count) | 224 (window 182) | within 1,000 | `make test`, `dv/top/test_reconfig.py` commit_latency |
 | RTL line and branch coverage, whole suite of CI | 98.9% of lines, 98.7% of branches; every unit at 93.6% of lines and 95.9% of branches or more; every cover point of the test plan hit | at least 90% | `make ci` (`make test`, then `make coverage`, doc/coverage.rst) |
-| Whole design at the slow corner before layout, worst setup slack, ps | WHOLE_DESIGN_ROW | 0 or more | `make synth` |
+| Whole design at the slow corner before layout, worst setup slack, ps | Previous version, before the burst chain and the look-ahead permissions (copy of 2026-12-21 15:41:34 UTC): memory clock +50.4 (worst path inside lmb_admit), link clock +313.4, register clock +203.6, no failing endpoint, hold positive at both corners, 1,384,027 cells. The run of this version had not finished at landing | 0 or more | `make synth` |
 
 ## Layout
 
@@ -222,9 +222,9 @@ built or a weakness that was found, with its reason.
 
 | Item | Reason |
 |---|---|
-| Timing closure not shown | The previous version, synthesized whole (`make synth`, hierarchy kept, area script, timed as mapped), missed the memory clock by 1,139.1 ps: the scheduler's pick stage from `use_write_q` into `cmd_o` (about 1.65 ns of logic and a 1.2 ns buffer chain), the fan-out of the `lmb_timing` limit registers to 64 bank trackers, and a rank's offer into `levels_q` in `lmb_refresh`. In this version the scheduler's pick is split into mode, candidate, pick and issue stages, the bank limits are copied per rank and bank group, and the refresh debt levels are formed ahead of the grant. Alone these units meet the memory clock (lmb_timing +95.7 ps, lmb_refresh +142.7 ps, lmb_sched +181.9 ps on its first pipelined commit). `make synth` now times the netlist after the flow's own electrical repair (doc/physical.rst, Timing before layout). A whole-design run of these sources was started and had not finished at landing, so closure of the whole design is not shown. The netlist was not sized for speed and hold before layout is negative only on ports that feed a register straight (about -14 ps), which the layout's hold repair fixes. |
+| Whole-design timing of this version not shown | The previous version, synthesized whole with `make synth` (hierarchy kept, area script, timed after the flow's electrical repair), met all three clocks at the slow corner: memory clock +50.4 ps (worst path inside lmb_admit), link clock +313.4 ps, register clock +203.6 ps, and hold at both corners (doc/physical.rst, Whole design). This version adds a second set of flags to lmb_timing (one more compare per counter, for the look-ahead permissions) and the burst chain to the scheduler's issue stage, where the chain's permission lookup sits in front of the burst decode. Neither unit was synthesized alone after the change, and a whole-design run of these sources was started and had not finished at landing, so closure of this version is not shown. |
 | Whole design maps only with the ABC area script | With the speed script and a flattened design the final mapping ran almost four hours without finishing, so `syn/config.mk` keeps the hierarchy and uses the area script. The slack figures are thus of a netlist not sized for speed. |
-| Area | The previous version was 1,339,694 cells in `make synth`. Alone, `lmb_sched` is now 240,503 cells (the two 64 x 64 outrank matrices of its candidate stage), `lmb_timing` 188,020 (5,760 kept copies of the bank limits) and `lmb_queues` about 440,000. Past 40,000 cells, layout runs at reduced sizes (doc/physical.rst, Layout). |
+| Area | The previous version was 1,384,027 cells in `make synth` (lmb_queues 394,409, lmb_sched 250,856, lmb_timing 190,379, lmb_rdret 158,420). The look-ahead flags add roughly as many compares and flag registers again to lmb_timing, which has not been measured. Past 40,000 cells, layout runs at reduced sizes (doc/physical.rst, Layout). |
 | Maintenance commands wait for the yield | The offers of lmb_refresh are registered, and the scheduler grants an offer only once the yield it registered from the previous cycle's offer keeps requests off the rank. A refresh, precharge, mode write or ZQ command therefore issues two memory cycles after the timing allows, or three when its rank has a command on `cmd_o` then. Power-down and self-refresh exit are not delayed. These delays were not measured again after the scheduler got its issue stage. |
 | Separate requests to one bank 20 tCK apart | The bursts of one request issue at the slot-rounded T_CCD_L (12 tCK for reads, T_CCD_L_WR of 44 tCK for writes at the reset timing), but two requests to one bank are 20 tCK apart, because stage one of the queues names the next winner of a bank only after the previous entry has been removed. `test_perf` single_bank_stream measures 256-byte reads to one bank against the 66.7% of the data bus that the DRAM allows and fails its floor of 95% of that limit (SINGLE_BANK_FIGURE); it stays in the suite as an expected failure. The default address map spreads consecutive blocks over sub-channels, ranks and banks, so the random and sequential figures are not affected. |
 | Look-ahead permissions pause after a bound change | In the cycle after any change of the timing bounds or the refresh mode (a swap window opening or closing, a power or refresh-rate commit), `ok_ahead_o` of lmb_timing permits nothing, so the scheduler's pick stage loses one cycle of picks at each such change. The issue stage still checks `ok_o`, so no limit is broken. |
