@@ -227,7 +227,7 @@ built or a weakness that was found, with its reason.
 | Area | The previous version was 1,384,027 cells in `make synth` (lmb_queues 394,409, lmb_sched 250,856, lmb_timing 190,379, lmb_rdret 158,420). The look-ahead flags add roughly as many compares and flag registers again to lmb_timing, which has not been measured. Past 40,000 cells, layout runs at reduced sizes (doc/physical.rst, Layout). |
 | Maintenance commands wait for the yield | The offers of lmb_refresh are registered, and the scheduler grants an offer only once the yield it registered from the previous cycle's offer keeps requests off the rank. A refresh, precharge, mode write or ZQ command therefore issues two memory cycles after the timing allows, or three when its rank has a command on `cmd_o` then. Power-down and self-refresh exit are not delayed. These delays were not measured again after the scheduler got its issue stage. |
 | Separate requests to one bank 20 tCK apart | The bursts of one request issue at the slot-rounded T_CCD_L (12 tCK for reads, T_CCD_L_WR of 44 tCK for writes at the reset timing), but two requests to one bank are 20 tCK apart, because stage one of the queues names the next winner of a bank only after the previous entry has been removed. `test_perf` single_bank_stream measures 256-byte reads to one bank against the 66.7% of the data bus that the DRAM allows and fails its floor of 95% of that limit (SINGLE_BANK_FIGURE); it stays in the suite as an expected failure. The default address map spreads consecutive blocks over sub-channels, ranks and banks, so the random and sequential figures are not affected. |
-| Look-ahead permissions pause after a bound change | In the cycle after any change of the timing bounds or the refresh mode (a swap window opening or closing, a power or refresh-rate commit), `ok_ahead_o` of lmb_timing permits nothing, so the scheduler's pick stage loses one cycle of picks at each such change. The issue stage still checks `ok_o`, so no limit is broken. |
+| Look-ahead permissions pause after a bound change | In the cycle after any change of the timing bounds or the refresh mode (a swap window opening or closing, a power or refresh-rate commit), `ok_ahead_o` of lmb_timing permits nothing, so the scheduler's pick stage loses one cycle of picks at each such change. The issue stage still checks `ok_o`, so no limit is broken. The assertion that the next `ok_o` permits nothing that `ok_ahead_o` refused is checked per rank and skips a rank that had a command; the finer rule per command is checked only by the timing unit's testbench. |
 | Early WR read from the command bus | lmb_wdata reads the SRAM in the WR's own cycle, addressed from the scheduler's command register, so that register reaches the bank arbitration and `wdat_ready_o`. Alone the unit meets by +57.9 ps on that path with 30 % port delays; inside lmb_top it has not been timed. |
 | Power-down waits a little longer than needed | No PDE is decided until CL + 11 tCK after the rank's last RD and T_WR + 3 tCK after its last WR, rounded up to memory cycles, plus three cycles of the offer pipeline, a few cycles past the DDR5 minimum that the specification states. |
 | ZQCal Start can be late by one refresh | A due ZQCal Start goes ahead of any refresh that has room, but a refresh already under way finishes first, so the Start can come up to T_WR + T_RP + T_RFC after it fell due. |
@@ -243,6 +243,7 @@ built or a weakness that was found, with its reason.
 | Upstream link has no margin at the read figure | In the random-read bandwidth run the upstream link was busy in 100.0% of its cycles. The read target is met, but a higher read rate could not be returned. |
 | CI time shown on two cores only, and estimated | The `.ci/run` of 21 December 2026 on two cores of a shared machine took 5,680 s and 11,107 CPU s (Running, CI time), but its five eqy proofs stopped at once on a fault of the planted-fault tool (fixed since), so it failed. The proofs (1,819 CPU s, run alone afterwards) and the function split of the model builds came after it, so the two-core figure of this version (5,800 to 6,000 s) and the eight-core one (1,300 to 1,600 s) are estimates from CPU seconds. A `.ci/run` of this version's RTL on eight cores, shared with a whole-design synthesis, a layout and a second CI run (load 15 to 30), took 3,013 s and 13,212 CPU s (`make test` 3,008 s with model builds of 2,042 s, `make mutants-ci` 2,998 s: 24 killed, 5 equivalent, M009 waived), so no eight-core figure on an idle machine exists. |
 | Testbenches see only listed internal signals | Every model is built with only its ports public, because a public writable signal made Verilator evaluate all logic that reads it on every call of the model (three times the CPU time in `test_reconfig` swap_read_load). A testbench that reads a signal below its top module fails to find it unless the signal is listed in `READ_SIGNALS` of `dv/common/lmb_runner.py`, and `LMB_PUBLIC_ALL=1` builds with every signal public for probing by hand. |
+| Build and check flow document behind the build | doc/flow.rst does not yet describe the model builds with only ports public, the split of Verilator's functions, the run-time table in `dv/common/lmb_run_times.py` or the CPU-second limits of the formal and eqy runs; the Makefile, the README's Running section and doc/coverage.rst and doc/mutants.rst do. |
 | Stress seeds only in regress | Seeds 201 and 202 of `test_stress` took 78 and 82 CPU s in the two-core CI run, and CI runs those two while `make regress` runs the rest. Traffic now reaches a rank while it is retired or returned to service. |
 | ECC event counts are exact only up to 4,095 pending events | The memory side keeps two 12-bit pending counters; the logged address is that of the latest event of each kind. |
 | Link proofs are bounded | The replay-buffer properties hold to depths 16 to 30 (`make formal`); a full buffer and sequence wrap are reached only in simulation. |
