@@ -609,12 +609,12 @@ speed script runs five rounds of resynthesis, so every module finishes. Note
 that the area script does not size for speed, so the slack below is somewhat
 pessimistic against a speed mapping.
 
-The run below took a copy of ``rtl/`` at 2026-12-21 15:41:34 UTC, the version before
-the scheduler's burst chain and the look-ahead permissions of ``lmb_timing``.
-Yosys took 78 minutes and peaked at 4.7 GB, and the timing script 29 minutes
-more, of which 1,308 s were the electrical repair, on a machine shared with
-other builds. Every clock is met at both corners, and no endpoint has negative
-setup or hold slack.
+The run below took a copy of ``rtl/`` at 2026-12-21 17:34:02 UTC, the
+landed sources with the scheduler's burst chain and the look-ahead
+permissions of ``lmb_timing``. Yosys took 105 minutes and peaked at 5.7 GB,
+and the timing script 28 minutes more, of which 1,319 s were the electrical
+repair, on a machine shared with other builds. Every clock is met at both
+corners, and no endpoint has negative setup or hold slack.
 
 .. list-table::
    :header-rows: 1
@@ -625,19 +625,19 @@ setup or hold slack.
      - Failing endpoints (WC)
      - Worst setup path ending in the block (WC slack, ps)
    * - ``lmb_queues``
-     - 394,409
+     - 394,041
      - 0
-     - +592.7 on ``clk_mem_i``, ``u_queues.g_sc[1].u_rdq/valid_q[62]`` to ``u_queues.g_sc[1].u_rdq/u_order/upper_bank_q[115]``
+     - +627.2 on ``clk_mem_i``, ``u_queues.g_sc[1].u_rdq/valid_q[62]`` to ``u_queues.g_sc[1].u_rdq/u_order/upper_bank_q[950]``
    * - ``lmb_sched``
-     - 250,856
+     - 315,296
      - 0
-     - +598.3 on ``clk_mem_i``, ``u_refresh.g_sc[1].u_sc/g_rank[0].u_rank/offer_o[22]`` to ``u_sched.g_sc[1].u_sc/cmd_o[118]``
+     - +478.1 on ``clk_mem_i``, ``u_sched.g_sc[1].u_sc/u_issue/cmd_o[63]`` to ``u_sched.idle_o``
    * - ``lmb_timing``
-     - 190,379
+     - 318,288
      - 0
-     - +629.2 on ``clk_mem_i``, ``u_cfg/u_seq/mem_cfg_o[1016]`` to ``u_timing/g_sc[1].u_sc/g_group[0].flag_close[125]``
+     - +630.2 on ``clk_mem_i``, ``u_cfg/u_seq/mem_cfg_o[884]`` to ``u_timing/g_sc[1].u_sc/g_group[0].flag_close[121]``
    * - ``lmb_rdret``
-     - 158,420
+     - 157,978
      - 0
      - +355.9 on ``clk_link_i``, ``u_link.u_tx/una_q[3]`` to ``u_rdret/u_packer/cq_count_q[4]``
    * - ``lmb_admit``
@@ -653,23 +653,23 @@ setup or hold slack.
      - 0
      - +313.4 on ``clk_link_i``, ``u_pktdec.u_wr/u_align/ring_pos_q[0]`` to ``u_pktdec.u_wr/u_align/ring_pos_q[3]``
    * - ``lmb_phyif``
-     - 52,600
+     - 52,594
      - 0
-     - +546.5 on ``clk_mem_i``, ``u_cfg/u_seq/table_count_q[5]`` to ``u_phyif/g_sc[1].u_beats/rd_tl_q[263]``
+     - +545.9 on ``clk_mem_i``, ``u_cfg/u_seq/table_count_q[5]`` to ``u_phyif/g_sc[1].u_beats/wr_tl_q[103]``
    * - ``lmb_link``
      - 36,709
      - 0
      - +705.9 on ``clk_link_i``, ``tx_ready_i`` to ``u_link.u_tx/replay_o``
    * - ``lmb_wdata``
-     - 32,109
+     - 32,182
      - 0
-     - +737.2 on ``clk_mem_i``, ``u_sched.g_sc[0].u_sc/cmd_o[126]`` to ``u_wdata/g_bank[6].u_ram/g_col[0].u_macro/wd_in[130]``
+     - +763.5 on ``clk_mem_i``, ``u_sched.g_sc[0].u_sc/u_issue/cmd_o[126]`` to ``u_wdata/g_bank[6].u_ram/g_col[0].u_macro/wd_in[130]``
    * - ``lmb_refresh``
      - 12,507
      - 0
      - +419.2 on ``clk_mem_i``, ``u_refresh.g_sc[1].u_sc/quiet_q[1]`` to ``u_refresh.g_sc[1].u_sc/quiet_q[3]``
    * - ``lmb_top``
-     - 1,384,027
+     - 1,575,633
      - 0
      -
 
@@ -681,17 +681,16 @@ clk_mem_i   1818   50.4      965.0     11.1      3.1
 pclk_i      1818   203.6     471.5     47.7      21.2
 =========== ====== ========= ========= ========= =========
 
-The cell area is 198,490 um2 with the RAM macros. The worst memory-clock
-path is inside ``lmb_admit``, from the tag table's blocked bits through the
-read-wait count of a new slot, and the scheduler's own worst path, from a
-maintenance offer into ``cmd_o``, has 598.3 ps to spare. Hold is positive at
-both corners, the smallest margin (3.1 ps at BC) on ``phy_rd_data_i`` into
-its first register in ``lmb_phyif``. Ports that feed a register straight are
-repaired for hold in layout in any case.
+The worst memory-clock path ends in ``lmb_admit`` (+50.4 ps). Ports
+that feed a register straight are repaired for hold in layout in any case.
 
-A run of this version's sources, with the burst chain and the look-ahead
-permissions, was started on 21 December 2026 at 17:34 UTC and had not
-finished when they landed, so the table above is of the previous version.
+The previous version, before the burst chain and the look-ahead permissions
+(copy of 2026-12-21 15:41:34 UTC), met every clock as well, with the memory clock at
++50.4 ps (inside ``lmb_admit``), the link clock at
++313.4 ps and the register clock at
++203.6 ps, in 1,384,027 cells. The look-ahead flags
+took ``lmb_timing`` from 190,379 to 318,288 cells and the
+burst chain ``lmb_sched`` from 250,856 to 315,296.
 
 The unit documents keep the figures of each unit synthesized alone with
 ``make synth SYNTH_TOPS=<unit>`` and the 30 % port delays. Those figures are

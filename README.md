@@ -102,7 +102,8 @@ and assert its target, and `make figures` collects the lines of the last
 empty HOME, on eight cores shared with a whole-design synthesis, a layout and
 a second CI run. Two scheduler unit tests of that run failed on a testbench
 list of readable signals, which was corrected after it (both pass since), so
-its coverage step reported the figures below but failed.
+its coverage step reported the figures below but failed. A `.ci/run` of the
+landed version afterwards passed every check (2,035 s on eight shared cores).
 
 | Figure | Measured | Target | Measured by |
 |---|---|---|---|
@@ -114,7 +115,7 @@ its coverage step reported the figures below but failed.
 | 256-byte reads to one bank, data-bus occupancy | 57.2% (bursts of a request 12 tCK apart, requests 20 tCK apart; the DRAM allows 66.7%) | none; the test's floor of 63.3% is missed and listed | `make test`, `dv/top/test_perf.py` single_bank_stream |
 | Timing-set commit under full random-read load, memory cycles (upper bound of the specification's count) | 224 (window 182) | within 1,000 | `make test`, `dv/top/test_reconfig.py` commit_latency |
 | RTL line and branch coverage, whole suite of CI | 98.9% of lines, 98.7% of branches; every unit at 93.6% of lines and 95.9% of branches or more; every cover point of the test plan hit | at least 90% | `make ci` (`make test`, then `make coverage`, doc/coverage.rst) |
-| Whole design at the slow corner before layout, worst setup slack, ps | Previous version, before the burst chain and the look-ahead permissions (copy of 2026-12-21 15:41:34 UTC): memory clock +50.4 (worst path inside lmb_admit), link clock +313.4, register clock +203.6, no failing endpoint, hold positive at both corners, 1,384,027 cells. The run of this version had not finished at landing | 0 or more | `make synth` |
+| Whole design at the slow corner before layout, worst setup slack, ps (copy of 2026-12-21 17:34:02 UTC, the RTL of this version) | memory clock +50.4 (worst path inside lmb_admit; lmb_sched +478.1, lmb_timing +630.2), link clock +313.4, register clock +203.6; no failing endpoint; hold positive at both corners (smallest +3.1 at BC); 1,575,633 cells | 0 or more | `make synth` (doc/physical.rst, Whole design) |
 
 ## Layout
 
@@ -222,9 +223,9 @@ built or a weakness that was found, with its reason.
 
 | Item | Reason |
 |---|---|
-| Whole-design timing of this version not shown | The previous version, synthesized whole with `make synth` (hierarchy kept, area script, timed after the flow's electrical repair), met all three clocks at the slow corner: memory clock +50.4 ps (worst path inside lmb_admit), link clock +313.4 ps, register clock +203.6 ps, and hold at both corners (doc/physical.rst, Whole design). This version adds a second set of flags to lmb_timing (one more compare per counter, for the look-ahead permissions) and the burst chain to the scheduler's issue stage, where the chain's permission lookup sits in front of the burst decode. Neither unit was synthesized alone after the change, and a whole-design run of these sources was started and had not finished at landing, so closure of this version is not shown. |
+| Whole design timed before layout only | `make synth` of this version's RTL (hierarchy kept, area script, timed after the flow's electrical repair) meets all three clocks at the slow corner with +50.4 ps on the memory clock, the smallest margin, on a path inside lmb_admit (doc/physical.rst, Whole design). The netlist is not sized for speed, wires are estimated from wire-load models, and no layout of the whole design exists, so the margin after placement and routing is not known. |
 | Whole design maps only with the ABC area script | With the speed script and a flattened design the final mapping ran almost four hours without finishing, so `syn/config.mk` keeps the hierarchy and uses the area script. The slack figures are thus of a netlist not sized for speed. |
-| Area | The previous version was 1,384,027 cells in `make synth` (lmb_queues 394,409, lmb_sched 250,856, lmb_timing 190,379, lmb_rdret 158,420). The look-ahead flags add roughly as many compares and flag registers again to lmb_timing, which has not been measured. Past 40,000 cells, layout runs at reduced sizes (doc/physical.rst, Layout). |
+| Area | This version is 1,575,633 cells in `make synth` (lmb_queues 394,041, lmb_timing 318,288, lmb_sched 315,296, lmb_rdret 157,978). The look-ahead flags took lmb_timing from 190,379 cells and the burst chain lmb_sched from 250,856. Past 40,000 cells, layout runs at reduced sizes (doc/physical.rst, Layout). |
 | Maintenance commands wait for the yield | The offers of lmb_refresh are registered, and the scheduler grants an offer only once the yield it registered from the previous cycle's offer keeps requests off the rank. A refresh, precharge, mode write or ZQ command therefore issues two memory cycles after the timing allows, or three when its rank has a command on `cmd_o` then. Power-down and self-refresh exit are not delayed. These delays were not measured again after the scheduler got its issue stage. |
 | Separate requests to one bank 20 tCK apart | The bursts of one request issue at the slot-rounded T_CCD_L (12 tCK for reads, T_CCD_L_WR of 44 tCK for writes at the reset timing), but two requests to one bank are 20 tCK apart, because stage one of the queues names the next winner of a bank only after the previous entry has been removed. `test_perf` single_bank_stream measures 256-byte reads to one bank against the 66.7% of the data bus that the DRAM allows and fails its floor of 95% of that limit (SINGLE_BANK_FIGURE); it stays in the suite as an expected failure. The default address map spreads consecutive blocks over sub-channels, ranks and banks, so the random and sequential figures are not affected. |
 | Look-ahead permissions pause after a bound change | In the cycle after any change of the timing bounds or the refresh mode (a swap window opening or closing, a power or refresh-rate commit), `ok_ahead_o` of lmb_timing permits nothing, so the scheduler's pick stage loses one cycle of picks at each such change. The issue stage still checks `ok_o`, so no limit is broken. The assertion that the next `ok_o` permits nothing that `ok_ahead_o` refused is checked per rank and skips a rank that had a command; the finer rule per command is checked only by the timing unit's testbench. |
@@ -241,7 +242,7 @@ built or a weakness that was found, with its reason.
 | Held answer behind the committed copy covered only at random | The sequencer fix for a commit written just after a datapath reset and answered by the committed copy behind it has no directed unit test. The formal model and the random twin reach it. |
 | A request sent before a return commit is not held to status 5 | The specification lets such a request wait in the block past the exit refresh, so the tests accept either answer in class order, and wait for the answers to requests sent before the window opened before they write `COMMIT`. |
 | Upstream link has no margin at the read figure | In the random-read bandwidth run the upstream link was busy in 100.0% of its cycles. The read target is met, but a higher read rate could not be returned. |
-| CI time shown on two cores only, and estimated | The `.ci/run` of 21 December 2026 on two cores of a shared machine took 5,680 s and 11,107 CPU s (Running, CI time), but its five eqy proofs stopped at once on a fault of the planted-fault tool (fixed since), so it failed. The proofs (1,819 CPU s, run alone afterwards) and the function split of the model builds came after it, so the two-core figure of this version (5,800 to 6,000 s) and the eight-core one (1,300 to 1,600 s) are estimates from CPU seconds. A `.ci/run` of this version's RTL on eight cores, shared with a whole-design synthesis, a layout and a second CI run (load 15 to 30), took 3,013 s and 13,212 CPU s (`make test` 3,008 s with model builds of 2,042 s, `make mutants-ci` 2,998 s: 24 killed, 5 equivalent, M009 waived), so no eight-core figure on an idle machine exists. |
+| CI time on an idle machine not measured | The `.ci/run` of 21 December 2026 on two cores of a shared machine took 5,680 s and 11,107 CPU s (Running, CI time), but its five eqy proofs stopped at once on a fault of the planted-fault tool (fixed since), so it failed. The proofs (1,819 CPU s, run alone afterwards) and the function split of the model builds came after it, so the two-core figure of this version (5,800 to 6,000 s) and the eight-core one (1,300 to 1,600 s) are estimates from CPU seconds. A `.ci/run` of this version's RTL on eight cores, shared with a whole-design synthesis, a layout and a second CI run (load 15 to 30), took 3,013 s and 13,212 CPU s (`make test` 3,008 s with model builds of 2,042 s, `make mutants-ci` 2,998 s: 24 killed, 5 equivalent, M009 waived), so no eight-core figure on an idle machine exists. The `.ci/run` of the landed version on eight cores, shared with the timing run of a whole-design synthesis and a layout, passed every check in 2,035 s and 11,991 CPU s (`make test` 2,031 s, `make mutants-ci` 1,987 s). |
 | Testbenches see only listed internal signals | Every model is built with only its ports public, because a public writable signal made Verilator evaluate all logic that reads it on every call of the model (three times the CPU time in `test_reconfig` swap_read_load). A testbench that reads a signal below its top module fails to find it unless the signal is listed in `READ_SIGNALS` of `dv/common/lmb_runner.py`, and `LMB_PUBLIC_ALL=1` builds with every signal public for probing by hand. |
 | Build and check flow document behind the build | doc/flow.rst does not yet describe the model builds with only ports public, the split of Verilator's functions, the run-time table in `dv/common/lmb_run_times.py` or the CPU-second limits of the formal and eqy runs; the Makefile, the README's Running section and doc/coverage.rst and doc/mutants.rst do. |
 | Stress seeds only in regress | Seeds 201 and 202 of `test_stress` took 78 and 82 CPU s in the two-core CI run, and CI runs those two while `make regress` runs the rest. Traffic now reaches a rank while it is retired or returned to service. |
