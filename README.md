@@ -253,7 +253,7 @@ built or a weakness that was found, with its reason.
 | Admission proofs of the planted faults are long | The eqy proofs of M010, M012 and M013 are single ABC runs of 342 to 456 CPU s each. Their limit is 30 minutes of CPU time per process, so a busy machine slows them but cannot stop them, with four hours of wall time as a backstop. |
 | Coverage counts of early returns | Verilator does not count a branch or case item whose only statement is `return`, so the timing and refresh functions were rewritten to return once, at the end (proved equivalent with Yosys), and their totals differ from earlier runs. |
 | Mode write after self-refresh exit in 2x mode | The specification makes the mode write the first command after SRX, so no refresh can pair the counts first, and the 2x refresh counts can be odd at that write. The DDR5 pairing rule was not checked for this case. |
-| Layout not finished for any unit | The full-size `lmb_link` (31,437 cells) passed placement, clock tree synthesis and global routing with the port delays taken from the register clock pins (doc/physical.rst, Constraints), and was stopped 70% through the first detailed-routing iteration with 2,914 violations left, because its 12 GB of memory were needed by other builds. No other unit of this version was laid out to the end, and the layout table is empty. |
+| Layout finished for one unit only | The full-size `lmb_refresh` of this version (15,069 cells) is laid out with every net routed, no DRC violation and positive slack at both corners (setup +69.3 ps WC, hold +4.9 ps BC; doc/physical.rst, Layout results). The full-size `lmb_link` (31,437 cells, earlier sources) passed placement, clock tree synthesis and global routing with the port delays taken from the register clock pins (doc/physical.rst, Constraints), and was stopped 70% through the first detailed-routing iteration with 2,914 violations left, because its 12 GB of memory were needed by other builds. No other unit has been laid out to the end. |
 | Layout sizes of three units not measured | `lmb_rdret` (158,658 cells at full size), `lmb_pktdec` (77,413) and `lmb_phyif` (52,967) now build at reduced sizes that lint clean (one sub-channel and 16 slots, two read lanes, one sub-channel and eight table entries), but they have not been synthesized at those sizes, so their cell counts are not known. `lmb_rdret` is expected to stay well above 40,000 cells, because its packer and the remaining read capture do not scale with any package size. `lmb_cfg` stays at 44,159 cells, because its bank-group map registers are written for three bits. |
 | Reduced layouts miss full-size fan-out | At layout size a limit bit of `lmb_timing` drives 16 bank trackers instead of 64, so a reduced layout does not show every full-size path. |
 | Gate-level checks not run on lmb_top | `make gls` and `make xcheck` pass and fail as they should on unit netlists (five `lmb_refresh` unit tests pass on its netlist and fail with one flop input tied), but neither has run on the whole design. The full netlist needs about 38 GB in Verilator and 19 GB to compile in Icarus, from the cost per cell measured on units, over the 12 GB limit of the targets. `make synth-gate` now builds a reduced `lmb_top` (8 slots, 16 read tags, 8 initialization entries, ports and address map unchanged), and `make gate-rtl` passes `random_data` on the RTL at those sizes, but the reduced netlist has not been synthesized yet, because the machine was taken by whole-design synthesis runs. It is expected at over 520,000 cells, about 7 GB for the Icarus compile and 14 GB for Verilator, so `make gls` needs a smaller build still, with one sub-channel or fewer bank groups, which the testbench would have to follow. |
