@@ -381,9 +381,9 @@ CASES = ["latency", "bandwidth_read", "bandwidth_mix", "link_overhead", "single_
 
 # tests that fail on the block as it is, with the reason seen
 FAILING = {
-    "single_bank_stream": "the bursts of one request issue 16 tCK apart and separate requests 20 tCK "
-                          "apart where the slot-rounded T_CCD_L allows 12, so the stream fills 47.1% of the "
-                          "bus against a floor of 63.3%",
+    "single_bank_stream": "separate requests to one bank issue 20 tCK apart where the slot-rounded "
+                          "T_CCD_L allows 12, so the stream fills 57.2% of the bus against a floor of "
+                          "63.3%",
 }
 
 
