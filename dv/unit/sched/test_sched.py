@@ -638,6 +638,24 @@ async def test_chain_class_change(dut):
     report("read to the bank of a waiting write chain", f"issued {wait} cycles after it was queued")
 
 
+def track_holds(b, maint, bits):
+    """Record the [start, end] cycles in which each bit of maint_o[0] is set, per key of
+    bits (key -> bit position); end stays None while the hold lasts."""
+    holds = {key: [] for key in bits}
+
+    def watch(bench_):
+        flat = maint.value.to_unsigned()
+        for key, spans in holds.items():
+            held = flat >> bits[key] & 1
+            if held and (not spans or spans[-1][1] is not None):
+                spans.append([bench_.cycle, None])
+            if not held and spans and spans[-1][1] is None:
+                spans[-1][1] = bench_.cycle
+
+    b.hooks.append(watch)
+    return holds
+
+
 def hold_bound(limits, *extra):
     """Memory cycles from a hold to its refresh: the held banks close T_RAS after their last
     ACT at worst, the refresh follows T_RP later (plus any extra limits), and PREab or PRE
@@ -664,19 +682,7 @@ async def test_refresh_chain_hold(dut):
     for i in range(1400):
         rank, bg, ba, row = targets[i % 2]
         b.rd_todo[0].append(Read(0, rank, bg, ba, row, b.rng.randrange(16), 0, 7))
-    holds = {rank: [] for rank in range(2)}
-    maint = dut.maint_o
-
-    def watch(bench_):
-        flat = maint.value.to_unsigned()
-        for rank, spans in holds.items():
-            held = flat >> (8 + rank) & 1  # maint_o[0].rank_hold
-            if held and (not spans or spans[-1][1] is not None):
-                spans.append([bench_.cycle, None])
-            if not held and spans and spans[-1][1] is None:
-                spans[-1][1] = bench_.cycle
-
-    b.hooks.append(watch)
+    holds = track_holds(b, dut.maint_o, {rank: 8 + rank for rank in range(2)})  # rank_hold
     await b.start()
     await b.cycles(3200)
     assert len(b.rd_todo[0]) > 0, "the reads ran out before the end of the window"
@@ -721,19 +727,7 @@ async def test_same_bank_chain_hold(dut):
     for i in range(1400):
         bg, ba, row = (2, 1, 0x1234) if i % 2 else (5, 3, 0x4321)
         b.rd_todo[0].append(Read(0, 0, bg, ba, row, b.rng.randrange(16), 0, 7))
-    holds = {ba: [] for ba in range(4)}
-    maint = dut.maint_o
-
-    def watch(bench_):
-        flat = maint.value.to_unsigned()
-        for ba, spans in holds.items():
-            held = flat >> ba & 1  # maint_o[0].bank_hold, rank 0
-            if held and (not spans or spans[-1][1] is not None):
-                spans.append([bench_.cycle, None])
-            if not held and spans and spans[-1][1] is None:
-                spans[-1][1] = bench_.cycle
-
-    b.hooks.append(watch)
+    holds = track_holds(b, dut.maint_o, {ba: ba for ba in range(4)})  # bank_hold, rank 0
     await b.start()
     await b.cycles(3200)
     assert len(b.rd_todo[0]) > 0, "the reads ran out before the end of the window"
