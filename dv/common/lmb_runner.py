@@ -206,7 +206,7 @@ def run_sim(name, toplevel, test_module, test_dir, sources=(), filelists=(),
                               hdl_toplevel_lang="verilog",
                               test_dir=test_dir, build_dir=build_dir, seed=seed,
                               testcase=testcase, extra_env=env, waves=waves, log_file=part,
-                              plusargs=plusargs, results_xml=str(build_dir / f"results_{tag}.xml"))
+                              plusargs=plusargs, results_xml=str(build_dir / f"results_{tag}_{os.getpid()}.xml"))
     finally:
         LOGS.mkdir(parents=True, exist_ok=True)
         keep_log(part, node_log())
