@@ -50,8 +50,7 @@ flow runs with two threads (``NUM_CORES``).
 
 Two runs at the same time must not share a build folder, because each one
 replaces the source copy when it starts. Give each its own with ``BUILD``, for
-example ``make synth SYNTH_TOPS=lmb_wdata BUILD=$PWD/build/wdata``. The unit
-figures below were measured that way, two units at a time.
+example ``make synth SYNTH_TOPS=lmb_wdata BUILD=$PWD/build/wdata``.
 
 ``make synth`` fails if a top does not synthesize or cannot be timed.
 ``make pnr`` fails unless every unit routes with every net routed, the router
@@ -76,8 +75,7 @@ Flow settings
        before the final mapping (see below)
    * - ``SYNTH_HIERARCHICAL``, ``ABC_AREA``
      - 1 and 1, so that the hierarchy is kept and ABC maps each module with
-       the area script (see `Whole design`_). The unit figures below were
-       measured before this default, flattened and with the speed script
+       the area script (see `Whole design`_)
    * - ``ABC_CLOCK_PERIOD_IN_PS``
      - 1739, the link period, because ABC takes a single target
    * - ``ADDER_MAP_FILE``
@@ -97,12 +95,12 @@ Flow settings
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
      - 40 % and 0.55, with the per-unit values of `Layout`_
 
-With the default script (no ``-noabc``), ``lmb_pktdec`` took 8 minutes,
-``lmb_admit`` 21, and the early ABC pass over ``lmb_wdata`` was stopped after
-27 minutes. With ``-noabc`` most units take 5 to 25 minutes, but the final ABC
-mapping is still the long step, and for ``lmb_sched`` and ``lmb_timing`` it did
-not end within 40 minutes (see `What has not been run`_). The whole design
-maps only with hierarchy kept and the area script (see `Whole design`_).
+We skip the early ABC pass, because on earlier sources it ran over
+``lmb_wdata`` so long that it was stopped before it finished. The final ABC
+mapping is still the long step. Flattened and with the speed script it did
+not finish for ``lmb_sched`` and ``lmb_timing`` alone, nor for the whole
+design, so the hierarchy is kept and the area script is used (see
+`Whole design`_).
 
 The RAM wrappers in ``rtl/common`` map onto these macros.
 
@@ -169,20 +167,19 @@ its neighbour the same share of the cycle.
 
 In layout the port delays change their reference once the clock tree is
 built. A port delay counts from the ideal clock edge, but with propagated
-clocks every register of the unit sees the edge one insertion delay later
-(255 to 480 ps in ``lmb_link`` at the slow corner). An input bit that feeds a
-register straight would then need the whole insertion delay in hold buffers,
-and an output would lose it from its setup budget, although the register on
-the other side of the port hangs on the same top-level tree. So before clock
-tree synthesis ``syn/port_clock.tcl`` (the flow's ``PRE_CTS_TCL`` hook) sets
+clocks every register of the unit sees the edge one insertion delay later.
+An input bit that feeds a register straight would then need the whole
+insertion delay in hold buffers, and an output would lose it from its setup
+budget, although the register on the other side of the port hangs on the
+same top-level tree. So before clock tree synthesis ``syn/port_clock.tcl`` (the flow's ``PRE_CTS_TCL`` hook) sets
 the delays of every port again, with the same values, from the clock pin of
 the register on our side of it: for an input the register its earliest path
 reaches, for an output the register that launches it. A port whose path ends
 at another port keeps the ideal edge. Until the tree exists the clocks are
-ideal and nothing changes. On the placed ``lmb_link`` the worst hold slack
-after clock tree synthesis went from -413.2 ps (WC) and -288.1 ps (BC) to
--8.5 ps and -32.8 ps, which the flow's hold repair then fixed with 307
-buffers.
+ideal and nothing changes. On a placed ``lmb_link`` of earlier sources, the
+hold repair after clock tree synthesis had stopped at its buffer limit
+without this step, and with it only small violations were left, which the
+flow's hold repair fixed (see `Layout results`_).
 
 Timing exceptions
 -----------------
@@ -213,12 +210,11 @@ Timing before layout
 --------------------
 
 The area script of ABC leaves high fan-out nets in one of two shapes. Either
-a long chain of ``BUFx2`` cells drives the loads (we have seen 1.2 ns of
-chain on one net), or a single small gate drives all of them (one ``INVx1``
-on the 64 bank trackers of ``lmb_timing``). Neither survives into layout,
-because the flow takes the synthesis buffers out and rebuilds the net, so
-``make synth`` repairs the netlist electrically before it times anything.
-``syn/sta.tcl`` loads ``1_synth.odb``, the database that the floorplan step
+a long chain of ``BUFx2`` cells drives the loads, or a single small gate
+drives all of them (one ``INVx1`` on the 64 bank trackers of
+``lmb_timing``). Neither survives into layout, because the flow takes the
+synthesis buffers out and rebuilds the net, so ``make synth`` repairs the
+netlist electrically before it times anything. ``syn/sta.tcl`` loads ``1_synth.odb``, the database that the floorplan step
 reads, and runs these steps on it.
 
 .. list-table::
@@ -255,63 +251,21 @@ and buffered nets. No path is excluded and no exception is added. The report
 gives the cell counts of the synthesized netlist per block, then the counts
 after each step and the run time of the repair.
 
-The repair changes the picture considerably. On the same netlists,
-``make synth`` gave these figures (ps) before and after it.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 14 14 14 14 28
-
-   * - Unit
-     - Setup WC, as mapped
-     - Setup WC, repaired
-     - Hold BC, as mapped
-     - Hold BC, repaired
-     - Repair
-   * - ``lmb_link``
-     - 297.9
-     - 627.0
-     - -6.7
-     - 9.6
-     - 21 s, 31,437 cells in, 2,701 buffers inserted in 3,961 nets
-   * - ``lmb_refresh``
-     - -89.7
-     - -47.7
-     - 9.2
-     - 21.0
-     - 13 s, 11,493 cells in, 992 buffers inserted in 1,562 nets
-
-Plain ``repair_design`` before placement gave -8914.6 ps on ``lmb_link``,
-because the enable of the CRC state flops of the transmitter was left on one
-``INVx4`` with no buffer tree. That is why the pre-placement mode is needed.
-
-The repair grows with the netlist a little faster than in proportion. We
-measured it on units alone with ``make synth``, on a shared machine whose load
-average was near 30 in the runs marked as under load.
-
-================ ============= ===================== ==========================
-Unit             Cells in      Buffers inserted      ``repair_design`` time
-================ ============= ===================== ==========================
-``lmb_refresh``  11,493        992                   13 s
-``lmb_link``     31,437        2,701                 21 s (87 s under load)
-``lmb_pktdec``   77,413        8,369                 85 s (364 s under load)
-``lmb_rdret``    158,658       17,922                244 s (under load)
-================ ============= ===================== ==========================
-
-At this rate the 1.42 million cells of ``lmb_top`` should take somewhere
-between 40 and 70 minutes, next to the 75 minutes of its synthesis, so the
-whole design is repaired in one piece. This is an extrapolation, and the
-first whole-design run will give the real figure in its report. OpenROAD
-peaked at 0.65 GB for ``lmb_pktdec``.
+Without the repair the slack of the netlist as mapped says little about
+layout. On earlier sources the setup and hold slack of a unit changed
+considerably with it, so every slack before layout in this document is taken
+after it.
+Plain ``repair_design`` before placement left the enable of the CRC state
+flops of the ``lmb_link`` transmitter on one ``INVx4`` with no buffer tree,
+and the paths through it failed setup. That is why the pre-placement mode is
+needed. The whole design is repaired in one piece, and the run time of its
+repair is given in `Whole design`_.
 
 Clocks stay ideal and there is no wire yet, so slack on logic paths is still
 somewhat optimistic. Hold slack at an input port is now measured through the
 port buffer, and a port that feeds a register or a macro pin directly can
 still show a small negative hold slack, because the minimum input delay is
 zero. The flow's hold repair adds the delay during layout.
-
-Note that the unit and whole-design figures below were measured before this
-repair was added, on the netlist as mapped, unless a section says otherwise.
 
 Each report lists the cells per block, the worst setup and hold slack per
 clock and corner, the 20 worst setup paths at the slow corner, the worst path
@@ -322,299 +276,25 @@ generated names, so a path is read from its start and end registers, which
 keep their RTL names (``u_slots.rwait_q[15]`` is a bit of ``rwait_q`` in
 ``lmb_admit_slots``).
 
-Unit results
-------------
-
-Every unit was synthesized and timed on its own with
-``make synth SYNTH_TOPS=lmb_<unit>`` on 2026-12-20, two units at a time on a
-shared machine. The snapshot column gives the time of the source copy that
-each run took (UTC). Cells are standard cells and macros of the synthesized
-netlist, flops are its flip-flop cells, and area is the cell area that Yosys
-reports (um2, macros included). Slack is in picoseconds. A run that did not
-produce a netlist within 40 minutes was stopped.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 10 11 9 8 10 10
-
-   * - Unit
-     - Snapshot
-     - Cells
-     - Flops
-     - Macros
-     - Area
-     - Run time
-   * - ``lmb_link``
-     - 17:14:23
-     - 27,708
-     - 4,956
-     - 16
-     - 10,603
-     - 4 min
-   * - ``lmb_pktdec``
-     - 17:20:22
-     - 77,420
-     - 7,073
-     - 0
-     - 9,053
-     - 12 min
-   * - ``lmb_admit``
-     - 19:17:22
-     - 84,537
-     - 13,477
-     - 0
-     - 12,246
-     - 30 min
-   * - ``lmb_queues``
-     - 18:14:23
-     - not finished
-     -
-     -
-     -
-     - over 40 min
-   * - ``lmb_sched``
-     - 17:34:22
-     - not finished
-     -
-     -
-     -
-     - over 40 min
-   * - ``lmb_timing``
-     - 17:46:38
-     - not finished
-     -
-     -
-     -
-     - over 40 min
-   * - ``lmb_refresh``
-     - 20:00:03
-     - 7,227
-     - 582
-     - 0
-     - 869
-     - 2 min
-   * - ``lmb_wdata``
-     - 17:14:26
-     - 47,013
-     - 3,938
-     - 8
-     - 17,778
-     - 6 min
-   * - ``lmb_rdret``
-     - 18:34:10
-     - 149,109
-     - 20,652
-     - 32
-     - 27,897
-     - 17 min
-   * - ``lmb_phyif``
-     - 18:54:47
-     - 57,799
-     - 7,311
-     - 0
-     - 7,117
-     - 8 min
-   * - ``lmb_cfg``
-     - 19:51:03
-     - 63,405
-     - 14,098
-     - 0
-     - 9,927
-     - 6 min
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 14 12 12 12 12 14
-
-   * - Unit
-     - Clock
-     - Setup WC
-     - Setup BC
-     - Hold WC
-     - Hold BC
-     - Failing endpoints (WC)
-   * - ``lmb_link``
-     - ``clk_link_i``
-     - 498.7
-     - 886.8
-     - 31.6
-     - 1.4
-     - 0
-   * - ``lmb_pktdec``
-     - ``clk_link_i``
-     - 404.2
-     - 833.3
-     - 0.0
-     - -1.3
-     - 0
-   * - ``lmb_admit``
-     - ``clk_mem_i``
-     - -236.1
-     - 407.7
-     - 16.5
-     - 6.2
-     - 380
-   * - ``lmb_refresh``
-     - ``clk_mem_i``
-     - -101.5
-     - 336.9
-     - -13.1
-     - -7.8
-     - 20
-   * - ``lmb_wdata``
-     - ``clk_mem_i``
-     - 147.1
-     - 455.0
-     - 9.3
-     - -21.6
-     - 0
-   * - ``lmb_rdret``
-     - ``clk_link_i``
-     - -235.8
-     - 719.1
-     - 38.5
-     - 16.4
-     - 7
-   * -
-     - ``clk_mem_i``
-     - 668.5
-     - 982.8
-     - 26.0
-     - 13.3
-     - 0
-   * - ``lmb_phyif``
-     - ``clk_mem_i``
-     - 670.8
-     - 988.2
-     - -14.7
-     - -8.6
-     - 0
-   * - ``lmb_cfg``
-     - ``clk_link_i``
-     - 492.0
-     - 877.0
-     - 53.3
-     - 23.7
-     - 0
-   * -
-     - ``clk_mem_i``
-     - 483.4
-     - 903.6
-     - -0.2
-     - -1.3
-     - 0
-   * -
-     - ``pclk_i``
-     - 80.3
-     - 421.9
-     - 39.1
-     - 17.5
-     - 0
-
-Every negative hold slack in the table is the port case described above, for
-example ``phy_rd_data_i`` straight into ``rd_beats_o`` in ``lmb_phyif`` and
-``wdat_i`` into the write data pins of the buffer macros in ``lmb_wdata``.
-
-Worst paths
------------
-
-A path is given from its start point (a port or a register) to its end
-register, with the logic between them as it appears in the RTL.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 10 44 32
-
-   * - Unit
-     - Slack WC
-     - Path
-     - Change
-   * - ``lmb_admit``
-     - -236.1
-     - ``cmd_i`` (the commands issued this cycle, arriving at 30 % of the
-       period) is decoded into the last RD of each sub-channel, whose tag
-       selects a bit of ``pend_match`` (a 128 to 1 mux) to give
-       ``last_hit``. The registered population count ``pend_count`` is then
-       corrected by ``prev_tag_hit`` and both ``last_hit`` bits in three
-       chained 8-bit adds, and the result loads ``rwait_q`` of the new slot
-       in ``lmb_admit_slots``. All 380 failing endpoints are bits of
-       ``rwait_q``. Between registers the worst is ``prev_slot_q`` into
-       ``u_slots.fwd_pend_q`` (309.2).
-     - Sum the three small terms first and add them once, or apply
-       ``last_hit`` to the new slot as a decrement in the next cycle, so that
-       ``cmd_i`` no longer reaches ``rwait_q``.
-   * - ``lmb_refresh``
-     - -101.5
-     - ``stat_i`` (bank open, grant and rank busy from the scheduler) through
-       the per-rank offer logic and the choice of rank in
-       ``lmb_refresh_sc`` to ``maint_o``, a path from a port to a port. All
-       20 failing endpoints are bits of ``maint_o``. Inside ``lmb_top`` the
-       same path closes a loop from the scheduler back into its own
-       arbitration within one memory cycle.
-     - Register ``maint_o``, or ``stat_i`` on entry. An offer waits for its
-       grant anyway, so the extra cycle costs no throughput.
-   * - ``lmb_rdret``
-     - -235.8
-     - ``u_packer.rq_head_q`` selects the tag of the head request
-       (``rq_q[rq_head_q].tag``), which is both the next ``free_tag_q`` and
-       the read address of all 32 reassembly register files. The mux takes
-       about 600 ps and the single gate that drives the 32 address pins
-       another 1,029 ps, because nothing is buffered before layout. The
-       same start reaches the macro address pins with 51.2 ps to spare.
-     - Register the tag of the next head one cycle ahead, so that the RAM
-       address and ``free_tag_q`` come from a flop.
-   * - ``lmb_wdata``
-     - 147.1
-     - ``fill_i`` to ``wdat_ready_o``, a path from a port to a port through
-       the fill bookkeeping. Between registers the worst is 748.6.
-     - None needed.
-   * - ``lmb_cfg``
-     - 80.3
-     - The APB read from ``paddr_i`` through the register read mux to
-       ``prdata_o``, a path from a port to a port. With 30 % of the period
-       on each side it has 40 % of the register clock (727 ps) for the whole
-       mux, and wires after layout can take the 80 ps that are left.
-     - If layout takes the margin, read the register in the APB setup cycle,
-       when ``paddr_i`` is already valid, and drive ``prdata_o`` from a flop
-       in the access cycle. Accesses still complete without wait states.
-   * - ``lmb_pktdec``
-     - 404.2
-     - ``link_up_i`` into the write decoder state ``u_wr.state_q``. Between
-       registers, ``u_wr.u_align.ring_pos_q`` into the same state (649.4).
-     - None needed.
-   * - ``lmb_link``
-     - 498.7
-     - ``mem_ready_i`` through the bring-up state machine and the accept
-       decision into the head offsets of the read buffer
-       (``u_rx.u_rd_buf.head_offset_q``). Between registers,
-       ``u_rx.expected_q`` into the same flops (796.0). In the transmitter,
-       ``tx_ready_i`` to ``replay_o`` (586.6).
-     - None needed.
-   * - ``lmb_phyif``
-     - 670.8
-     - ``cmd_i`` into the beat timelines ``rd_tl_q`` and ``wr_tl_q`` of
-       ``lmb_phyif_beats``. Between registers, ``u_init.state_q`` (1121.1).
-     - None needed.
-
 Whole design
 ------------
 
 ``lmb_top`` maps only with hierarchy kept and the flow's ABC area script
 (``SYNTH_HIERARCHICAL=1``, ``ABC_AREA=1``, now the defaults of
 ``syn/config.mk``). Flattened and with the speed script, the final ABC mapping
-of the whole design ran for 3 hours and 50 minutes without finishing and was
-stopped, after a first attempt of 18 minutes. With the hierarchy kept, ABC maps
-each module on its own, and the area script runs one mapping pass where the
+of the whole design did not finish, so the hierarchy is kept. With the
+hierarchy kept, ABC maps each module on its own, and the area script runs one mapping pass where the
 speed script runs five rounds of resynthesis, so every module finishes. Note
 that the area script does not size for speed, so the slack below is somewhat
 pessimistic against a speed mapping.
 
-The run below took a copy of ``rtl/`` at 2026-12-21 17:34:02 UTC, the
-landed sources with the scheduler's burst chain and the look-ahead
-permissions of ``lmb_timing``. Yosys took 105 minutes and peaked at 5.7 GB,
-and the timing script 28 minutes more, of which 1,319 s were the electrical
-repair, on a machine shared with other builds. Every clock is met at both
-corners, and no endpoint has negative setup or hold slack.
+The figures below are those of ``make synth`` (``SYNTH_TOPS`` at its
+default, ``lmb_top``) on a copy of ``rtl/`` taken at 2026-12-21 17:34:02 UTC,
+which holds the sources of this version. Yosys took 105 minutes and peaked at
+5.7 GB, and the timing script 28 minutes more, of which 1,319 s were the
+electrical repair, on a machine shared with other builds. Every clock is met
+at both corners, and no endpoint has negative setup or hold slack. Cells are
+the cell instances per block in the report, and slack is in picoseconds.
 
 .. list-table::
    :header-rows: 1
@@ -681,58 +361,25 @@ clk_mem_i   1818   50.4      965.0     11.1      3.1
 pclk_i      1818   203.6     471.5     47.7      21.2
 =========== ====== ========= ========= ========= =========
 
-The worst memory-clock path ends in ``lmb_admit`` (+50.4 ps). Ports
-that feed a register straight are repaired for hold in layout in any case.
+The worst memory-clock path ends in ``lmb_admit``, from the tag table's
+blocked bits into the read-wait count of a new slot. Ports that feed a
+register straight are repaired for hold in layout in any case.
 
-The previous version, before the burst chain and the look-ahead permissions
-(copy of 2026-12-21 15:41:34 UTC), met every clock as well, with the memory clock at
-+50.4 ps (inside ``lmb_admit``), the link clock at
-+313.4 ps and the register clock at
-+203.6 ps, in 1,384,027 cells. The look-ahead flags
-took ``lmb_timing`` from 190,379 to 318,288 cells and the
-burst chain ``lmb_sched`` from 250,856 to 315,296.
-
-The unit documents keep the figures of each unit synthesized alone with
-``make synth SYNTH_TOPS=<unit>`` and the 30 % port delays. Those figures are
-of earlier sources than the runs above.
+The unit documents take their synthesis figures from the table above. A
+unit synthesized alone with ``make synth SYNTH_TOPS=<unit>`` sees the 30 %
+port delays instead of its neighbours, so its slack differs from that of the
+same block inside ``lmb_top``.
 
 Area
 ----
 
-Two units are far larger than the rest, and both were measured before
-technology mapping as well, with Yosys ``synth -flatten -noabc`` on the same
-source copy followed by ``stat``. These generic cells are what the final ABC
-mapping of the flow receives.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 14 14 44
-
-   * - Unit and source copy
-     - Generic cells
-     - Flops
-     - Notes
-   * - ``lmb_timing``, 17:46:38
-     - 242,664
-     - 10,348
-     - 89,546 AND, 54,790 OR, 42,364 XOR and 39,572 MUX. Most of it is the
-       magnitude compares of the elapsed counters in the 128 bank trackers
-       (two sub-channels, two ranks, 32 banks), each checked for both issue
-       slots.
-   * - ``lmb_queues``, 18:14:23
-     - 416,043
-     - 54,208
-     - The age and same-bank matrices hold 32,768 of the flops (a full
-       64 x 64 matrix of each kind in each of the four queues).
-   * - ``lmb_queues``, 18:54:48
-     - 332,871
-     - 37,568
-     - The matrices store only the pairs above the diagonal, 16,128 flops,
-       and the full matrices are rebuilt from them with wires.
-
-These counts are of earlier sources, before either unit was mapped alone.
-The mapped cell counts of every unit are those of the whole-design runs in
-`Whole design`_.
+``lmb_queues``, ``lmb_timing`` and ``lmb_sched`` hold about two thirds of the
+cells of the whole design (`Whole design`_). Most of ``lmb_timing`` is the
+magnitude compares of the elapsed counters in its bank trackers, one per bank
+of each rank and sub-channel, and the registered flags of its two permission
+sets. The age and same-bank matrices of ``lmb_queues`` store only
+the pairs above the diagonal, and the full matrices are rebuilt from them
+with wires.
 
 Layout
 ------
@@ -962,13 +609,14 @@ What has not been run
 ---------------------
 
 - A mapped netlist of ``lmb_timing``, ``lmb_queues`` and ``lmb_sched`` at full
-  size on their own. Their final ABC mapping ran past 40 minutes with the
-  flattened speed script and was stopped. Their figures come from the
-  whole-design run above.
-- Synthesis of the whole design with the electrical repair before timing.
-- A finished layout of any unit of this version. The full-size ``lmb_link``
-  was stopped in detailed routing and a trial of ``lmb_refresh`` did not
-  finish (see `Layout results`_). The reduced sizes of ``lmb_rdret``,
+  size on their own. Their final ABC mapping did not finish with the
+  flattened speed script, and they have not been run alone with the present
+  settings. Their figures come from the whole-design run above.
+- A layout of the whole design, so the margins of `Whole design`_ after
+  placement and routing are not known.
+- A finished layout of any unit of this version other than ``lmb_refresh``.
+  The full-size ``lmb_link``, of earlier sources, was stopped in detailed
+  routing (see `Layout results`_). The reduced sizes of ``lmb_rdret``,
   ``lmb_pktdec`` and ``lmb_phyif`` have not been synthesized, so their cell
   counts at layout size are not known.
 - The gate-level checks that sign-off also asks for (a top-level test on the
