@@ -165,21 +165,21 @@ because inside ``lmb_top`` they are driven straight from a register of the
 neighbouring unit. We keep it, so that a unit that meets timing alone leaves
 its neighbour the same share of the cycle.
 
-In layout the port delays change their reference once the clock tree is
-built. A port delay counts from the ideal clock edge, but with propagated
-clocks every register of the unit sees the edge one insertion delay later.
-An input bit that feeds a register straight would then need the whole
-insertion delay in hold buffers, and an output would lose it from its setup
-budget, although the register on the other side of the port hangs on the
-same top-level tree. So before clock tree synthesis ``syn/port_clock.tcl`` (the flow's ``PRE_CTS_TCL`` hook) sets
-the delays of every port again, with the same values, from the clock pin of
-the register on our side of it: for an input the register its earliest path
-reaches, for an output the register that launches it. A port whose path ends
-at another port keeps the ideal edge. Until the tree exists the clocks are
-ideal and nothing changes. On a placed ``lmb_link`` of earlier sources, the
-hold repair after clock tree synthesis had stopped at its buffer limit
-without this step, and with it only small violations were left, which the
-flow's hold repair fixed (see `Layout results`_).
+In layout the port delays change their reference once the clock tree is built.
+A port delay counts from the ideal clock edge, but with propagated clocks
+every register of the unit sees the edge one insertion delay later. An input
+bit that feeds a register straight would then need the whole insertion delay
+in hold buffers, and an output would lose it from its setup budget, although
+the register on the other side of the port hangs on the same top-level tree.
+So before clock tree synthesis ``syn/port_clock.tcl`` (the flow's
+``PRE_CTS_TCL`` hook) sets the delays of every port again, with the same
+values, from the clock pin of the register on our side of it: for an input the
+register its earliest path reaches, for an output the register that launches
+it. A port whose path ends at another port keeps the ideal edge. Until the
+tree exists the clocks are ideal and nothing changes. On a placed ``lmb_link``
+of earlier sources, the hold repair after clock tree synthesis had stopped at
+its buffer limit without this step, and with it only small violations were
+left, which the flow's hold repair fixed (see `Layout results`_).
 
 Timing exceptions
 -----------------
