@@ -97,13 +97,11 @@ What is not built yet is in the known-issues list below.
 Each figure is a measurement of the make target named beside it, on the
 statement of work's targets. The tests print each figure as a `FIGURE` line
 and assert its target, and `make figures` collects the lines of the last
-`make test` into `build/figures.txt`. The figures below are those of a
-`.ci/run` of this version's RTL on 21 December 2026, on a clean clone with an
-empty HOME, on eight cores shared with a whole-design synthesis, a layout and
-a second CI run. Two scheduler unit tests of that run failed on a testbench
-list of readable signals, which was corrected after it (both pass since), so
-its coverage step reported the figures below but failed. A `.ci/run` of the
-landed version afterwards passed every check (2,035 s on eight shared cores).
+`make test` into `build/figures.txt`. The figures of `make test` and `make
+ci` below are those of the `.ci/run` of this version on 21 December 2026, on a
+clean clone with an empty HOME, on eight cores shared with other builds, which
+passed every check. The whole-design figures are those of `make synth` on the
+RTL of this version.
 
 | Figure | Measured | Target | Measured by |
 |---|---|---|---|
@@ -163,49 +161,34 @@ the wall and CPU seconds of every check and of the whole run.
 
 ### CI time
 
-The `.ci/run` below ran on 21 December 2026 on a clean clone of this branch
-with an empty HOME, restricted to two of the eight cores (`taskset -c 0,1`) of
-a machine that other builds and simulations shared. All checks ran: `make
-lint`, `make elab`, `make formal` (six tasks), `make test` with coverage (290
-tests, all passed), `make figures`, `make coverage` (passed, with the listed
-shortfall of lmb_sched lines at 81.4%) and `make mutants-ci` (all 30 rows: 24
-killed and M009 survived as waived, but the five eqy proofs stopped at once,
-because the planted-fault tool imported pytest, which the Python that eqy runs
-it with does not have, so the run failed). That fault is fixed since.
+The `.ci/run` of this version ran on 21 December 2026 on a clean clone with
+an empty HOME, on the eight cores of a machine that the timing run of a
+whole-design synthesis and a layout shared. Every check passed: `make test`
+(338 tests passed and `single_bank_stream` failed as expected), `make
+figures`, `make coverage`, `make lint`, `make elab`, `make formal` (six
+tasks) and `make mutants-ci` (24 killed, 5 proved equivalent, M009 survived
+as waived). The times are those that `make ci` printed.
 
 | Part | Wall s | CPU s |
 |---|---|---|
-| `make ci` in all | 5,680 | 11,107 |
-| `make test`: model builds (cold compiler cache) | 2,792 | 4,695 |
-| `make test`: test runs (290 tests) | 2,884 | 4,301 |
-| `make mutants-ci`, beside the tests (25 simulated rows; the proofs did not run) | 5,674 | 1,276 |
-| `make formal`, beside | 723 | 418 |
-| `make elab`, beside | 827 | 283 |
-| `make lint`, beside | 393 | 114 |
+| `make ci` in all | 2,035 | 11,991 |
+| `make test` | 2,031 | 8,180 |
+| `make test`: model builds | 1,091 | 3,870 |
+| `make test`: test runs | 940 | 4,285 |
+| `make mutants-ci`, beside the tests | 1,987 | 2,955 |
+| `make formal`, beside | 557 | 408 |
+| `make elab`, beside | 644 | 291 |
+| `make lint`, beside | 409 | 154 |
 
-After the run the five proofs were run alone (`scripts/mutants.py run --id`,
-all equivalent) and took 1,819 CPU s (M010 352, M012 342, M013 456, M021 503,
-M024 166), and the function split cut the lmb_top build from 1,195 to 889 CPU
-s and the scheduler's unit model from 1,100 to 707. With both, a two-core run
-is estimated at about 11,500 CPU s, or 5,800 to 6,000 s of wall time, within
-the 7,000 s it must fit in. The run above kept both cores busy (11,107 CPU s in
-5,680 s). No full `.ci/run` on eight cores was run for this version; from the
-same CPU seconds it is estimated at 1,300 to 1,600 s on an otherwise idle
-eight-core machine, within the 1,800 s target.
+This version has not been run through `.ci/run` on an idle machine or on
+two cores, so the time CI takes there is not known (Known issues).
 
-The lmb_top model had been built with every signal of `lmb_top` itself public
-and writable, and cocotb builds unit models with every signal of the design so.
-Verilator then evaluates all logic that reads such a signal on every call of
-the model (its input-combinational region), which is once per clock edge and
-per write from Python. In `test_reconfig` swap_read_load 64% of the CPU time
-went there. With only the ports public the same test took 34.1 CPU s instead
-of 102.8 (both with coverage, measured with `perf`), and the scheduler's unit
-test `test_random_mix_closed` 47.5 CPU s instead of 103.4. Coverage adds about
-15% to a top-level run and 1% to the lmb_top build (doc/coverage.rst, Cost).
-At `-O1` the lmb_top model built in 723 CPU s instead of 1,195, but a
-top-level test ran 40% longer, so the models stay at `-O2`. Elaboration takes
-283 CPU s, and its long wall time in earlier runs came from the load of the
-machine.
+Every model is built with only its ports public, because with every signal
+public and writable Verilator evaluates all logic that reads such a signal on
+every call of the model (its input-combinational region), which is once per
+clock edge and per write from Python. The models stay at `-O2`, because at
+`-O1` the lmb_top model built faster but a top-level test ran longer, so the
+run as a whole took more CPU time.
 
 Outside CI, `make model` runs the Murphi models with rumur, `make synth`
 synthesis and static timing with the OpenROAD flow scripts on ASAP7, `make
