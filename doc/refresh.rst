@@ -344,19 +344,18 @@ Results
      - Result
    * - ``dv/unit/refresh`` (four test groups and the flagged case)
      - All pass
-   * - Line and branch coverage of the unit tests alone (models built with
-       ``LMB_COVERAGE=1``, report of ``scripts/coverage.py``)
-     - 117 of 120 lines (97.5%) and 124 of 128 branches (96.9%). Not reached:
-       a single-index REFsb in a mode change, a self-refresh entry given up
-       before its SRE, a rank setup ended before its MRW, the idle counter
-       at its limit, the saturation of the debt and of a carried debt, and
-       the default state
-   * - ``make synth SYNTH_TOPS=lmb_refresh``, slow corner, before layout
-     - 12,719 cells, worst setup slack +142.7 ps, from ``cmd_i`` into the
-       data-due counters (``quiet_q``). OpenSTA on the same netlist gives
-       +207.8 ps for the worst path into the debt levels (``levels_q``),
-       which runs from ``timing_ok_i`` through the choice of the offered rank
-       and the grant. The same target on the sources that formed the levels
-       behind the grant missed by 89.7 ps on 14 of these
-       endpoints (11,493 cells). No path runs from ``stat_i`` to
-       ``maint_o``
+   * - Line and branch coverage in ``make ci`` (``make coverage`` on the
+       runs of ``make test``)
+     - 104 of 106 lines (98.1%) and 125 of 126 branches (99.2%). Not reached:
+       a single-index REFsb in a mode change, a ZQCal Start that falls due
+       while no refresh has room, and the saturation of the debt
+   * - ``make synth`` of ``lmb_top``, slow corner, before layout (Physical
+       design, Whole design)
+     - 12,507 cells in the block and no failing endpoint. The worst setup
+       path ending in the block has +419.2 ps, between the data-due
+       counters (``quiet_q``) of sub-channel 1
+   * - ``make pnr PNR_TOPS=lmb_refresh``, full size (Physical design, Layout
+       results)
+     - 15,069 cells, every net routed, no DRC violation, worst setup slack
+       +69.3 ps at the slow corner and worst hold slack +4.9 ps at the fast
+       corner

@@ -436,10 +436,10 @@ Results
      - Stopped on ``IssueSameCycle`` as expected
    * - ``dv/common/test_ddr5_timing.py``
      - 41 tests pass
-   * - Line and branch coverage of the unit tests alone (models built with
-       ``LMB_COVERAGE=1``, report of ``scripts/coverage.py``)
-     - 131 of 131 lines and 54 of 54 branches (100.0%), ``CoverAheadGuard``
-       hit 78 times
+   * - Line and branch coverage in ``make ci`` (``make coverage`` on the
+       runs of ``make test``)
+     - 91 of 91 lines and 52 of 52 branches (100.0%), ``CoverAheadGuard``
+       hit 1,115 times
 
 No formal proof covers the unit. To check that the look-ahead assertions can
 fail, we ran ``small_limits_random`` once on a copy whose look-ahead permission
@@ -450,48 +450,17 @@ in its ninth cycle.
 Synthesis
 ---------
 
-The figures below come from ``make synth SYNTH_TOPS=lmb_timing`` (hierarchy
-kept, ABC area script, slow corner, 1818 ps memory period) unless the table
-says otherwise.
+In ``make synth`` of ``lmb_top`` (Physical design, Whole design) the block is
+318,288 cells, and no endpoint in it fails at the slow corner. The worst setup
+path ending in it has +630.2 ps, from the settings of the reconfiguration
+sequencer (``mem_cfg_o`` of ``lmb_cfg_seq``) into ``flag_close`` of bank
+group 0 in sub-channel 1.
 
-Every run in the table was made before the look-ahead permissions were added.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 46 18 18 18
-
-   * - Version
-     - WC setup slack
-     - Cells
-     - Area
-   * - Elapsed-time compares in the permission stage (whole-design run)
-     - -516.5 ps
-     - 251,757
-     - not reported
-   * - Flag stage, bound registers in ``lmb_timing``
-     - -1073.9 ps
-     - 178,515
-     - 21,860 um2
-   * - Flag stage, bound registers in ``lmb_timing_sc``
-     - -442.1 ps
-     - 180,237
-     - 22,011 um2
-   * - Flag stage, bank limits copied per rank and bank group
-     - +95.7 ps
-     - 188,020
-     - 24,004 um2
-
-In the two earlier flag-stage runs every failing endpoint is a bank flag
-(2,304 and 1,280 of them). The worst path spends about 1,500 ps in the single
-inverter that drives a bound bit to the 64 banks of a sub-channel and about
-630 ps in the comparator and flag logic behind it. With the registers one
-level up, synthesis could not buffer that net at all. Inside ``lmb_timing_sc``
-it could, but the area script left it unbuffered.
-
-With a copy per rank and bank group no endpoint fails. The worst path now runs
-from ``cfg_i`` (with its 30% input delay) through the bound stage into the
-small-limit bits of the copies, and the worst path between registers has
-+1,258.9 ps. The netlist holds all 5,760 copy flip-flops. Hold is not met by
-9.3 ps at WC and 5.9 ps at BC on ``ref_2x_i``, which drives ``ref_2x_q`` with
-no gate between them. That is a port-to-register path with no hold buffering
-before layout.
+The bank limits are copied per rank and bank group because of the way the
+area script treats a net with many loads. On earlier sources, with one set of
+bound registers per sub-channel, a single small inverter drove each bound bit
+to the 64 banks of its sub-channel, and most of the worst path was spent in
+it. With the registers in ``lmb_timing`` synthesis could not buffer that net
+at all, and inside ``lmb_timing_sc`` it could but the area script left it
+unbuffered. With a copy per rank and bank group no endpoint failed, and
+that still holds with the look-ahead permissions.
