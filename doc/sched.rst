@@ -605,7 +605,9 @@ Data-bus occupancy is the number of data beats of the RD and WR commands
 issued in the window (16 for BL16, 8 for BC8) over eight beats per memory
 cycle. The window runs from cycle 2,000 to cycle 20,000, about eight refresh
 intervals, with ``lmb_refresh`` at its reset settings. The figures come from
-the ``dv/unit/sched`` tests of ``make test``.
+the ``dv/unit/sched`` tests of the ``make test`` of this version in CI, which
+write them to ``build/unit_sched/figures.txt``. Every figure below was the
+same with ``lmb_timing`` and with the Python timing model.
 
 .. list-table::
    :header-rows: 1
@@ -615,68 +617,56 @@ the ``dv/unit/sched`` tests of ``make test``.
      - Sub-channel 1
      - REFab in window
    * - Random 64-byte reads, queues kept full
-     - 93.7%
-     - 94.4%
+     - 94.2%
+     - 93.9%
      - 22
    * - Random 64-byte reads, one new read per cycle
-     - 93.8%
-     - 95.3%
-     - 22
+     - 94.3%
+     - 94.6%
+     - 23
    * - Random 64-byte reads and writes, 2:1
-     - 91.3%
-     - 90.4%
+     - 91.4%
+     - 89.6%
      - not counted
 
-The table gives the figures with ``lmb_timing``. With the Python timing model,
-whose look-ahead permissions are for the cycle after next, the three rows gave
-94.2% and 93.9%, 94.3% and 94.6%, and 91.4% and 89.6%. A rank held
-for refresh at its limit behind row hits got its REFab at most 14 cycles
-later (15 with the model). Under same-bank refresh behind row hits, rank 0 got 44 REFsb and the
-other bank index 22 reads while one index was held. A retired rank that was
-returned to service got its exit REFab 169 cycles after the SRX, and a scrub
-read queued ahead of 16 host reads issued 2 cycles after the last of them.
+A rank held for refresh at its limit behind row hits got its REFab at most
+15 cycles later. Under same-bank refresh behind row hits, rank 0 got 44 REFsb
+and the other bank index 22 reads while one index was held. A retired rank
+that was returned to service got its exit REFab 169 cycles after the SRX, and
+a scrub read queued ahead of 16 host reads issued 2 cycles after the last of
+them.
 
 The single-bank and limit-bound tests gave the spacings below, in tCK from the
 earlier command.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 75 25
 
    * - Spacing
-     - Python timing model
-     - ``lmb_timing``
+     - tCK
    * - RD bursts of one 256-byte read (slot-rounded T_CCD_L is 12)
-     - 12
      - 12
    * - WR bursts of one 256-byte write (T_CCD_L_WR is 44)
      - 44
-     - 44
    * - Last RD of a 256-byte read to the first RD of the next, same bank
-     - 20
      - 20
    * - Last WR of a 256-byte write to the first WR of the next, same bank
      - 44
-     - 44
    * - RD of the other rank after the last WR of a drain (T_WTR_RANK is 10)
-     - 10
      - 10
    * - RD after its own ACT (T_RCD is 36)
      - 36
-     - 36
    * - First RD after the last WR of a drain to its rank (T_WTR_S is 48)
-     - 48
      - 48
 
 A stream of 256-byte reads to one bank therefore fills 58.7% of the data bus,
 against 66.7% that T_CCD_L allows with the slots.
 
-Burst chains under refresh and over several bank groups gave the same figures
-with both timing sources. Behind 256-byte row hits, a rank held for REFab got
-it at most 15 cycles later, and a bank index held for REFsb at most 13 cycles
-later. In the eight-bank-group streams of ``test_chain_streams``, the 256-byte
-row-hit reads filled 99.8% of the data bus and the 256-byte writes of the
-drain 91.4%.
+Behind 256-byte row hits, a rank held for REFab got it at most 15 cycles
+later, and a bank index held for REFsb at most 13 cycles later. In the
+eight-bank-group streams of ``test_chain_streams``, the 256-byte row-hit reads
+filled 99.8% of the data bus and the 256-byte writes of the drain 91.4%.
 
 These runs use the reset timing set, write slots that are ready as soon as
 they are queued, and no same-block hazards, so they measure the scheduler
