@@ -23,21 +23,24 @@ Running the proofs
 ------------------
 
 ``make formal`` runs every task of every ``formal/*.sby`` file and prints one
-line per task with its result, the depth of a bounded proof and the run time,
-for example::
+line per task with its result, the depth of a bounded proof, and its wall and
+CPU seconds, for example (from the ``make ci`` of this version)::
 
-   link_tx order: PASS, bounded proof at depth 18, 87 s
+   link_tx order: PASS, bounded proof at depth 18, 131 s, 57 CPU s
 
-A counterexample, an undecided proof, or a run longer than ``FORMAL_TIMEOUT``
-(3,600 s unless set) fails the target. Work folders, logs and traces are placed in
+Every process of a task is held to ``FORMAL_CPU`` CPU seconds (3,600 unless
+set), and the task to ``FORMAL_TIMEOUT`` seconds of wall time (14,400). The
+limit is in CPU time because on a machine shared with other work the wall
+time of a proof can be several times its CPU time, and a proof that would
+finish must not become undecided. A counterexample, an undecided proof, or a
+process or task that reaches its limit fails the target. Work folders, logs and traces are placed in
 ``build/formal/<task>/<file>_<task>``. Every task gets a folder of its own,
 because sby keeps one status database for the tasks of a file under their
 common prefix, and two tasks writing it at once made one of them stop with a
 database error.
 
 The bounded link tasks run on the bit-level engine of ABC (``bmc3``), which
-reaches depth 14 in well under a minute where the SMT engine takes several
-minutes. The bounded commit-boundary task runs on ``smtbmc`` with bitwuzla. The
+is much faster on them than the SMT engine. The bounded commit-boundary task runs on ``smtbmc`` with bitwuzla. The
 cover tasks use ``smtbmc`` with yices.
 
 .. list-table::
@@ -269,10 +272,8 @@ same mask. The sequencer's image register has no reset, and the proof starts
 it at zero (``setundef -zero -init``), which removes no behaviour because it
 is read only after an image has been taken.
 
-The bounded task stops at depth 22, so that it stays near ten minutes on a
-loaded machine. On eight cores with a load of about 30, a run to depth 24
-took 766 s, of which the first 22 steps took about 500 s and each later
-step about 90 s. Traffic starts at cycle 12 at the earliest, and a second image
+The bounded task stops at depth 22, because every further step costs a large
+share of the whole run. Traffic starts at cycle 12 at the earliest, and a second image
 taken during bring-up applies its timing set from cycle 14. Within depth 22
 the cover task reaches a window of four cycles, a retirement that times out
 after its wait and an applied retirement (steps 18 to 20). A commit that
@@ -290,10 +291,12 @@ commit after a later datapath reset.
      - Result
    * - ``cfg_seq bmc``
      - bounded, depth 22
-     - Pass, in 659 s (``make formal``, two tasks at once, load about 30)
+     - Pass, in 480 s and 173 CPU s (``make formal`` in the ``make ci`` of
+       this version, on a shared machine)
    * - ``cfg_seq cover``
      - cover, depth 22
-     - Every cover reached by step 20, in 241 s
+     - Every cover reached within depth 22, in 127 s and 63 CPU s (the same
+       run)
 
 What is left out
 ----------------

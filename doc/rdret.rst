@@ -295,7 +295,7 @@ the addresses of the bursts that had errors.
    * - ``link_throughput``
      - 64-byte reads at full bus rate, no errors
      - at least 0.99 payloads per link cycle between cycles 1,000 and 5,000
-       (1.000 measured)
+       (1.000 in ``make test``)
    * - ``reset_mid_traffic``
      - both domains reset after 1,500 busy memory cycles, then fresh traffic
        from the first cycle after reset
