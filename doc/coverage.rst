@@ -47,13 +47,10 @@ the report too, so that a stale row is noticed.
 There are eight exclusions. Seven are the lines of the constant functions in
 ``lmb_link_crc``, which compute the localparams ``ROWS`` and ``OFFSET``.
 Verilator evaluates them at elaboration, so their points can never count.
-We ran the link's unit test, ``test_top_link`` and
-``random_data_backpressure`` on the coverage models, outside ``make
-coverage``, and reported them with ``scripts/coverage.py``. The link then
-reaches 100% of its 52 line and 92 branch points, against 89.7% of 58 lines
-and 97.9% of 94 branches without the exclusions. The eighth is the NOP item of
-``cmd_allowed`` in the scheduler's command checker, because the checker calls
-that function only for commands other than NOP.
+Without them the link would stay under 90% of its line points. With them it
+reaches all of its 52 line and 92 branch points in ``make ci``. The eighth is
+the NOP item of ``cmd_allowed`` in the scheduler's command checker, because
+the checker calls that function only for commands other than NOP.
 
 Note that Verilator counts no branch or case item whose only statement is
 ``return``. Such a point stays at zero however often a test reaches it, so
@@ -62,22 +59,9 @@ checker was the last to change: its ``cmd_allowed`` and ``bank_state_allows``
 and the scheduler package's ``rank_level`` now assign a result and return it.
 With that rewrite and the checker's own unit test
 (``dv/unit/sched/test_sched_check.py``, described in Command scheduler
-(lmb_sched), Verification), lmb_sched went from 82.3% of lines and 92.5% of
-branches to 100% of both in ``make ci``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 25 25
-
-   * - Run
-     - Lines
-     - Branches
-   * - ``make ci``, before the checker's test and the rewrite
-     - 82.3%
-     - 92.5%
-   * - ``make ci`` of 21 December 2026, with both
-     - 130 of 130, 100%
-     - 164 of 164, 100%
+(lmb_sched), Verification), lmb_sched reaches all of its 130 line and 164
+branch points in ``make ci``, where it had fallen short of 90% of its lines
+before.
 
 A figure under the target that the README's known-issues list carries has a
 row in ``dv/coverage/shortfalls.txt`` (unit, line or branch, and the reason).
@@ -131,36 +115,9 @@ File                             Contents
 Cost
 ----
 
-Instrumentation adds about 1% to the build of the lmb_top model and 15% to a
-top-level run. We built the lmb_top model twice, plain and with coverage,
-both with only its ports public and without the function split of
-``lmb_runner``, and ran ``test_reconfig`` ``swap_read_load`` on the two models
-side by side, twice, on a machine shared with other builds. Figures are CPU
-seconds, user and system.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - Measurement
-     - Plain
-     - With coverage
-     - Change
-   * - C++ of the lmb_top model
-     - 94 MB
-     - 109 MB
-     - +16%
-   * - Build of the lmb_top model, ``make -j 2`` and ``-j 3``
-     - 1,184
-     - 1,195
-     - +1%
-   * - ``test_reconfig`` ``swap_read_load``, two runs
-     - 43.9, 46.2
-     - 52.6, 51.2
-     - +15%
-
-The run figures move with the load of the machine. The same run with
-coverage took 34.1 CPU seconds at a quieter time. An earlier measurement of
-the refresh unit, on a model with every signal public, found no run-time cost
-and a quarter more build time. A top-level run leaves a data file of about
-370 KB, and merging and checking two of them takes about a second.
+Instrumentation makes every model larger and its runs slower, but CI still
+simulates the suite only once. The cost has not been measured on this
+version. On earlier sources, with only the ports of the lmb_top model public,
+coverage changed the build of that model very little and made a top-level run
+noticeably longer. The data files of a run are small, and merging and
+checking them is quick next to the tests.
