@@ -47,10 +47,11 @@ the report too, so that a stale row is noticed.
 There are eight exclusions. Seven are the lines of the constant functions in
 ``lmb_link_crc``, which compute the localparams ``ROWS`` and ``OFFSET``.
 Verilator evaluates them at elaboration, so their points can never count.
-Without them the link would stay under 90% of its line points. With them it
-reaches all of its 52 line and 92 branch points in ``make ci``. The eighth is
-the NOP item of ``cmd_allowed`` in the scheduler's command checker, because
-the checker calls that function only for commands other than NOP.
+Without these exclusions the link would stay under 90% of its line points.
+With them it reaches all of its 52 line and 92 branch points in ``make ci``.
+The eighth is the NOP item of ``cmd_allowed`` in the scheduler's command
+checker, because the checker calls that function only for commands other than
+NOP.
 
 Note that Verilator counts no branch or case item whose only statement is
 ``return``. Such a point stays at zero however often a test reaches it, so

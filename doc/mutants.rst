@@ -164,8 +164,8 @@ or a time-out.
 M009 sets the reset value of the entries of free slots in
 ``lmb_queues_wrq``. The queue hands every entry to the scheduler, which masks
 each one with its valid bit, and a push writes the whole entry, so the fault
-can be seen only across both units. A proof with the hidden-name harness did
-not finish in 40 minutes.
+can be seen only across both units. A proof with the hidden-name harness,
+tried on earlier sources, did not finish.
 
 Running
 -------
@@ -198,13 +198,14 @@ written back with::
 Results
 -------
 
-All thirty rows ran on the RTL of this version, with two copies simulated at
-once and up to three proofs beside them, on an eight-core machine shared with
-other builds at a load of about 30. Every row has the result its status
-column records: 24 killed, five proved equivalent and one waived survivor.
-The CPU seconds are those of the lint, the model build and the test run of
-the row, or of its proof. The test of every killed row failed within ten
-seconds, and the proofs took 350 to 845 seconds of wall time.
+The table gives the ``make mutants-ci`` of the ``make ci`` of this version,
+on an eight-core machine shared with other builds. It ran three copies at
+once and up to three proofs beside ``make test``, and four copies once that
+had ended. Every row has the result its status column records: 24 killed,
+five proved equivalent and one waived survivor. The CPU seconds are those of
+the lint, the model build and the test run of the row, or of its proof. The
+test of every killed row failed within four seconds, and the proofs took 100
+to 415 seconds of wall time.
 
 .. list-table::
    :header-rows: 1
@@ -220,197 +221,188 @@ seconds, and the proofs took 350 to 845 seconds of wall time.
      - link
      - ``link/test_link.py::test_link``
      - killed
-     - 16
+     - 20
      - testbench check, no INIT while down
    * - M002
      - link
      - ``link/test_link.py::test_link``
      - killed
-     - 17
+     - 24
      - simulated-time bound
    * - M003
      - link
      - ``link/test_link.py::test_link``
      - killed
-     - 14
+     - 23
      - testbench check, 700 flits dropped as duplicates
    * - M004
      - pktdec
      - ``pktdec/test_pktdec.py::test_pktdec``
      - killed
-     - 7
+     - 12
      - RTL assertion ``a_consume_avail``
    * - M005
      - pktdec
      - ``pktdec/test_pktdec.py::test_pktdec``
      - killed
-     - 9
+     - 15
      - cycle watchdog, write flit not taken for 5,000 cycles
    * - M006
      - pktdec
      - ``pktdec/test_pktdec.py::test_pktdec_link_drop``
      - killed
-     - 8
+     - 14
      - testbench check, padding of a cut write not zero
    * - M007
      - pktdec
      - ``pktdec/test_pktdec.py::test_pktdec_link_drop``
      - killed
-     - 9
+     - 16
      - cycle watchdog, write flit not taken for 5,000 cycles
    * - M008
      - queues
      - ``queues/test_queues.py::test_queues``
      - killed
-     - 29
+     - 35
      - testbench check, wrong read data
    * - M009
      - queues
      - ``queues/test_queues.py::test_queues``
      - survived
-     - 215
+     - 106
      - test passed (waived)
    * - M010
      - admit
      - ``m010.eqy``
      - equivalent
-     - 400
+     - 314
      - proof
    * - M011
      - admit
      - ``admit/test_admit.py::test_admit``
      - killed
-     - 12
+     - 17
      - RTL assertion ``a_slot_cand_free``
    * - M012
      - admit
      - ``m012.eqy``
      - equivalent
-     - 437
+     - 340
      - proof
    * - M013
      - admit
      - ``m013.eqy``
      - equivalent
-     - 547
+     - 415
      - proof
    * - M015
      - sched
      - ``sched/test_sched.py::test_sched_model_timing[test_random_mix_closed]``
      - killed
-     - 26
+     - 101
      - RTL assertion ``a_bank_state_tracks`` of the queues
    * - M016
      - timing
      - ``timing/test_timing.py::test_timing``
      - killed
-     - 86
+     - 437
      - testbench check, ACT permission against the model
    * - M017
      - timing
      - ``timing/test_timing.py::test_timing``
      - killed
-     - 83
+     - 135
      - testbench check, ACT permission against the model
    * - M018
      - timing
      - ``timing/test_timing.py::test_timing_column_pair``
      - killed
-     - 82
+     - 114
      - testbench check, ``IssueSameCycle`` never raised
    * - M021
      - wdata
      - ``m021.eqy``
      - equivalent
-     - 514
+     - 458
      - proof
    * - M022
      - rdret
      - ``rdret/test_rdret.py::test_rdret``
      - killed
-     - 12
+     - 13
      - testbench check, wrong packet type
    * - M023
      - rdret
      - ``rdret/test_rdret.py::test_rdret``
      - killed
-     - 12
+     - 13
      - testbench check, wrong read status
    * - M024
      - rdret
      - ``m024.eqy``
      - equivalent
-     - 211
+     - 159
      - proof
    * - M025
      - rdret
      - ``rdret/test_rdret.py::test_rdret``
      - killed
-     - 12
+     - 17
      - testbench check, response against the model
    * - M026
      - phyif
      - ``phyif/test_phyif.py::test_phyif``
      - killed
-     - 7
+     - 10
      - testbench check, initialization commands
    * - M027
      - phyif
      - ``phyif/test_phyif.py::test_phyif``
      - killed
-     - 6
+     - 10
      - testbench check, two ranks selected at once
    * - M028
      - cfg
      - ``cfg/test_cfg.py::test_cfg``
      - killed
-     - 10
+     - 16
      - testbench check, register value
    * - M029
      - cfg
      - ``cfg/test_cfg.py::test_cfg``
      - killed
-     - 11
+     - 17
      - testbench check, uncommitted retirement applied
    * - M030
      - cfg
      - ``cfg/test_cfg.py::test_cfg``
      - killed
-     - 10
+     - 13
      - testbench check, initialization table started twice
    * - M033
      - refresh
      - ``refresh/test_refresh.py::test_refresh[modes]``
      - killed
-     - 8
+     - 13
      - device model, MRW to MR0
    * - M034
      - wdata
      - ``wdata/test_wdata.py::test_wdata``
      - killed
-     - 11
+     - 15
      - cycle watchdog, buffer did not drain
    * - M035
      - sched
      - ``sched/test_sched.py::test_sched_model_timing[test_random_mix_idle]``
      - killed
-     - 25
+     - 62
      - RTL assertion ``a_idle_bank_open``
 
-In all the rows took 2,846 CPU seconds, 737 of them in the 25 simulated rows
-and 2,109 in the five proofs. That is about six minutes of an eight-core
-machine and 24 minutes of a two-core one. The runs of the named tests on the
-unchanged tree, which ``make mutants-ci`` takes from the ``make test`` beside
-it, took 911 CPU seconds more on their own. Most of the cost of a killed row
-is the build of its model, so the rows of the timing unit, whose model is the
-largest, cost 80 to 90 CPU seconds each and most others 6 to 30. The
-proofs of M010, M012 and M013 are one ABC process each (400 to 550 CPU
-seconds), so on a loaded machine they set the wall time of the whole run.
-
-In the two-core ``make ci`` of 21 December 2026 the 25 simulated rows gave
-the results of the table again (24 killed, M009 survived as waived) in 1,276
-CPU seconds, their lint, builds and runs together, with most objects of
-their builds served by the compiler cache. The proofs of that run stopped at
-once on a fault of the tool, which is fixed since, and the five proofs run
-alone afterwards were all equivalent in 1,819 CPU seconds (M010 352, M012
-342, M013 456, M021 503, M024 166).
+In all the rows took 2,951 CPU seconds, 1,685 of them in the five proofs and
+1,266 in the 25 simulated rows. A row is judged once the ``make test`` beside
+it has written the outcome of its test on the unchanged tree, so the first
+row was judged 1,244 s after the start and the run ended after 1,987 s. Most
+of the cost of a killed row is the build of its model, which is why the rows
+of the timing unit, whose model is the largest, cost 114 to 437 CPU seconds
+and most others 10 to 35. The proofs of M010, M012 and M013 are one ABC
+process each (314 to 415 CPU seconds).
