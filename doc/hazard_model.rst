@@ -85,41 +85,35 @@ Results
 The default size is one block of two sectors, two slots, two tags and three
 requests, which is the smallest at which a write, a read and a second write
 meet in one chain. A second size, set with ``NSLOT: 1`` and ``NREQ: 4``,
-reaches a starved drain behind a pending read. It takes over eight minutes
-with the liveness check, so it is not the default. Each design choice has a constant at the
-top of the model. Turning one off gives the counterexample listed, and each
-counterexample has a directed test in ``dv/unit/admit/test_admit.py``.
+reaches a starved drain behind a pending read. With the liveness check it runs
+past the time limit of ``make model`` (``MODEL_TIMEOUT``), so it is not the
+default. Each design choice has a constant at the top of the model. Turning
+one off gives the counterexample listed, and each counterexample has a
+directed test in ``dv/unit/admit/test_admit.py``.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - States
-     - Time
      - Result
    * - Default (2 slots, 3 requests, liveness on)
      - 52,098
-     - 44 s
      - no error
    * - 1 slot, 4 requests (liveness on)
      - 253,467
-     - 508 s
      - no error
    * - ``DRAIN_LETS_READS`` off (1 slot, 4 requests)
      - 2,115
-     - below 1 s
      - deadlock
    * - ``STRICT_CHAIN`` off
      - 17,043
-     - 2 s
      - DRAM invariant fails
    * - ``HOLD_ON_WRITE`` off
      - 8,023
-     - below 1 s
      - DRAM invariant fails
    * - ``URGENT_ALL`` off
      - 13,653
-     - 2 s
      - urgency invariant fails
 
 The checker runs on several threads, so the state count at which a
@@ -159,8 +153,8 @@ The counterexamples, in words:
 What it leaves out
 ------------------
 
-Four requests at two slots took over ten minutes without finishing, so the
-default run stops at three requests. The model has a single block, so the
+A run with four requests at two slots did not finish, so the default run
+stops at three requests. The model has a single block, so the
 block compare is trivial and the patch of the previous decision is the only
 bypass it exercises. Error outcomes, request IDs, the second sub-channel,
 multi-block bursts beyond one sector per burst, output buffer backpressure

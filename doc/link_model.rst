@@ -145,10 +145,10 @@ their resolution in the unit document (``doc/link.rst``, Model findings).
 Runs
 ----
 
-The runs were made with rumur on a shared machine. The default run is the
-one that fits in a few seconds. The wide run is the scaled configuration
-with a window of four in a sequence space of eight and takes about five
-minutes.
+The runs were made with rumur by hand on a shared machine, and their run
+times are not given here. The default run is the short one. The wide run is
+the scaled configuration with a window of four in a sequence space of eight
+and runs far longer.
 
 .. list-table::
    :header-rows: 1
@@ -160,7 +160,7 @@ minutes.
    * - default
      - none
      - 215,037
-     - no error, liveness holds, about 10 s
+     - no error, liveness holds
    * - wrap
      - ``ITEMS`` 5, ``MAX_RESET`` 0
      - 236,769
@@ -169,11 +169,11 @@ minutes.
      - ``SEQ_MOD`` 8, ``WINDOW`` 4, ``DUP_MAX`` 4, ``ITEMS`` 3, ``RXBUF`` 2,
        ``CREDIT_MOD`` 4
      - 9,136,387
-     - no error, liveness holds, 305 s
+     - no error, liveness holds
    * - wide, two in flight
      - as wide, ``CHAN`` 2, ``CHECK_LIVENESS`` false
      - over 68,900,000
-     - stopped after about 10 minutes without an error, not complete
+     - stopped by hand without an error, not complete
    * - finding 1
      - ``EPOCH_ECHO`` false
      - 49,952
