@@ -15,8 +15,9 @@ and eqy are there, installs the Python packages pinned in
 ``make ci`` starts lint, elab, formal and mutants-ci in the background, each
 with its log in ``build/infra/ci``, and runs test in the foreground and
 figures and coverage after it. When all of them have ended it prints the four
-logs with the time each took, repeats the pytest summary line, and ends with
-the total time and a line that lists the failed checks. Every check runs even
+logs with the wall and CPU seconds each took, repeats the pytest summary
+line, and ends with the wall and CPU seconds of the whole run and a line that
+lists the failed checks. Every check runs even
 when another one fails, and the exit status is non-zero if any check failed.
 
 Targets
@@ -41,8 +42,9 @@ coverage       ``scripts/coverage.py`` on the data of  a figure under 90%, a cov
                                                        (Coverage)
 elab           Yosys with ``syn/elab.ys``              a latch, a combinational loop, an
                                                        undriven or multiply driven net
-formal         sby on every task of ``formal/*.sby``,  a failed, undecided or timed-out task
-               ``FORMAL_JOBS`` (2) at once
+formal         sby on every task of ``formal/*.sby``,  a failed or undecided task, or one that
+               ``FORMAL_JOBS`` (2) at once, each       reaches its CPU or wall-clock limit
+               process held to ``FORMAL_CPU``
 model          rumur on every ``model/*.m``            a model error or deadlock, a model that
                                                        does not build or runs past five minutes,
                                                        or no model
@@ -141,23 +143,32 @@ and simulates nothing. It runs with ``LMB_BUILD_ONLY`` set, so that
 ``dv/conftest.py`` keeps one test per model and ``run_sim`` skips each test
 once its model is built. Every top-level test runs on the one lmb_top model of
 ``run_top``, so a single top-level test builds it, and each unit test function
-builds its own. The longest builds start first, ``BUILD_WORKERS`` of them at
-once (half the cores that ``nproc`` reports, and at least two) with ``make -j
-BUILD_JOBS`` (2) each. The second pass runs every test on the finished models,
-one worker per core. Verilator skips a model whose sources and options are
-unchanged, so nothing is built again there, and no worker waits on another's
-build. A model that does not build fails the first pass and then each of its
-tests in the second.
+builds its own. The models with the longest builds start first, in the order
+of ``BUILD_FIRST`` in ``dv/conftest.py`` (lmb_top, the scheduler's two models,
+the timing unit's, then the others), ``BUILD_WORKERS`` of them at once (half
+the cores that ``nproc`` reports, and at least two) with ``make -j
+BUILD_JOBS`` (2) each, and each worker takes one model at a time in that order
+(``--dist load --maxschedchunk 1``). The second pass runs every test on the
+finished models, one worker per core. Verilator skips a model whose sources
+and options are unchanged, so nothing is built again there, and no worker
+waits on another's build. A model that does not build fails the first pass and
+then each of its tests in the second.
 
 In the second pass each worker takes one test at a time (``--dist load
 --maxschedchunk 1``), and ``dv/conftest.py`` puts the tests in the order of
-the run times it lists, longest first, so that the short tests fill the gaps
-at the end. The times are pytest durations of earlier full runs, so
-``scrub_pending_write`` (623 s) and the three commit time-out tests start at
-once. A test that is not listed counts as 10 seconds. When a new test
-turns out to be long, it gets a row in that list. Each outcome file in
-``build/logs/results`` holds the outcome and the run time in seconds
-(``passed 94.8``), which the planted-fault runs read.
+their expected run times, longest first, so that the short tests fill the
+gaps at the end. The expected times come from the run-time table in
+``dv/common/lmb_run_times.py``. It holds the CPU seconds of every test that
+took 20 s or more in the outcome files of a ``make ci`` on two cores, then the
+median of each test file for the rest, and the first row whose node id
+prefix matches a test counts. A test of ``dv/top`` or ``dv/unit`` that no row
+matches counts as 10 seconds, and any other test as 1. When a new test turns
+out to be long, it gets a row in that table. The table is a module of its
+own, so that the planted-fault tool can load it without pytest, which the
+Python that eqy runs the tool with does not have. Each outcome file in
+``build/logs/results`` holds the outcome, the wall seconds and the CPU
+seconds of the test (``passed <seconds> <CPU seconds>``), which the
+planted-fault runs read.
 
 CI and regression seeds
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -212,22 +223,29 @@ the simulations. We keep the builds short in these ways.
   at start-up (constructors, random initial values) into separate files. The
   first is compiled with ``-O2`` and the second with ``-O0``, through the
   ``OPT_FAST``, ``OPT_GLOBAL`` and ``OPT_SLOW`` variables of Verilator's
-  makefile, which ``lmb_runner`` passes in ``MAKEFLAGS``. One start-up file
-  of lmb_timing, which lmb_top holds too, takes over ten minutes at ``-O2``
-  on a busy machine. Never add ``-march=native``, because gcc 12 miscompiles
-  under it on some hosts. The models are single-threaded (Verilator's
-  default), because the workers already fill the cores.
+  makefile, which ``lmb_runner`` passes in ``MAKEFLAGS``, because a start-up
+  file of lmb_timing, which lmb_top holds too, is very slow to compile at
+  ``-O2``. At ``-O1`` the lmb_top model builds faster, but a top-level test
+  runs longer, so ``-O2`` costs less CPU time in all. Never add
+  ``-march=native``, because gcc 12 miscompiles under it on some hosts. The
+  models are single-threaded (Verilator's default), because the workers
+  already fill the cores.
+* Verilator splits its C++ functions at 2,000 statements
+  (``--output-split-cfuncs``, ``SPLIT_STATEMENTS`` in ``lmb_runner``). With
+  only the ports public it would otherwise write single functions of tens of
+  thousands of lines for the clocked logic of a large model, each of which
+  takes gcc minutes at ``-O2``. The split shortens the lmb_top build
+  considerably and does not change the run time measurably.
 * Every build goes through ccache, with the cache in ``build/ccache``. The
   Verilator run-time library is compiled once per run instead of once per
   testbench. ``run_sim`` runs Verilator in the build folder and gives it every
   source and include folder relative to that folder, so the C++ of a model
   does not depend on where the tree is. A planted fault is built in a copy of
-  the tree under ``build/mutants``, and ccache gives it the objects of
-  ``make test``'s build of the same model except where the fault changes
-  Verilator's output. The link model with M001, for example, took 45 s with
-  16 of its 17 objects from the cache, against 246 s from a cold cache.
-  Under ``make ci`` the copies are built with coverage like the models of
-  ``make test``, because a plain copy would find none of its objects there.
+  the tree under ``build/mutants``, and ccache gives it the objects of ``make
+  test``'s build of the same model except where the fault changes Verilator's
+  output, so a copy usually takes most of its objects from the cache. Under
+  ``make ci`` the copies are built with coverage like the models of ``make
+  test``, because a plain copy would find none of its objects there.
 * Each model is built once, in the build pass, with one model per top module
   and parameter or define set. The lmb_top model, the longest build, starts
   first and gets ``LMB_TOP_BUILD_JOBS`` compilers (one per core).
@@ -244,151 +262,43 @@ a stale model takes the model lock exclusively. An exclusive request waits for
 every shared holder, so taking it on every run, as an earlier version did,
 let only one top-level test run at a time whatever the number of workers.
 
-The figures below were measured on the same 8-core machine while a
-full-design synthesis and other builds and tests ran on it, at a load average
-of 21 to 41, so every wall-clock figure is several times what an idle machine
-takes. CPU time is user plus system time of the whole process tree. The
-concurrency of the earlier runs was read from the start and end times of
-their cocotb result files.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Measurement
-     - Result
-   * - Top-level runs at once in a full run with eight workers, earlier lock
-     - up to 1 (72 runs of 2,782 s took 2,878 s from first start to last end)
-   * - Top-level runs at once under ``-n 2``, this lock
-     - 2
-   * - lmb_top build from a cold cache, ``make -j 4``
-     - 753 s wall, 666 s CPU, of which Verilator 44 s (68 MB of C++ in 96 files)
-   * - Build pass of the unit models, two at once, ``make -j 3`` each (16 built, the refresh and secded models were up to date)
-     - 2,610 s wall, 1,638 s CPU
-   * - Longest unit builds in that pass
-     - tb_sched (both variants) 970 s and 865 s, lmb_timing without and with assertions 681 s and 463 s
-   * - Build pass with every model up to date
-     - 71 s wall
-   * - lmb_top build after an RTL change in most units, warm cache, ``make -j 4``
-     - 696 s wall
-   * - Four ``test_perf`` cases and ``commit_latency`` under ``-n 2``, lmb_top built by the first run
-     - 890 s wall, 888 s CPU (bandwidth_mix 82 s, latency 60 s and link_overhead 30 s once the model was built)
-   * - Planted faults M016 to M018 (two runs of the unchanged tests, three rows)
-     - 964 s wall, all three killed
-   * - Planted faults M026 and M027 with the unchanged-tree outcome taken from a test run
-     - 40 s wall, both killed
-
-In the full run with the earlier lock, the top-level tests alone therefore
-took as long as all their runs added up.
-
 Simulation time
 ~~~~~~~~~~~~~~~
 
 cocotb builds a Verilator model with ``--public-flat-rw`` by default, which
-keeps every signal of the design visible to the testbench as it is written,
-so Verilator can neither inline nor fold any of it. The top-level tests drive
-and read the ports of lmb_top and nothing else (top-level test plan,
-Testbench), so ``run_sim`` builds lmb_top without that option and with a
-control file that makes only the signals of the lmb_top module public
-(``PORTS_ONLY`` in ``dv/common/lmb_runner.py``). The unit testbenches keep
-cocotb's default, because some of them read signals inside their unit (the
-scheduler test reads ``drain_q``, for example).
+makes every signal of the design public and writable. Verilator must then
+assume that any of them can change between two evaluations, so it can neither
+inline nor fold them, and it evaluates all the logic that reads them on every
+call of the model, which is once per edge of any of the three clocks and once
+per write from Python. On earlier sources this made the top-level tests much
+slower. ``run_sim`` therefore builds every model without that option and
+passes Verilator a control file, ``public_ports.vlt`` in the build folder,
+which ``public_control`` in ``dv/common/lmb_runner.py`` writes. The inputs of
+the top module (``*_i`` and ``*_ni``) are public and writable, its outputs
+public and read-only, and the internal signals that a testbench reads are
+listed per top level in ``READ_SIGNALS``, read-only. The top-level tests drive
+and read only the ports of lmb_top (top-level test plan, Testbench), and the
+scheduler bench, for example, reads ``drain_q`` of ``lmb_sched_cand``.
 
-We compared CPU seconds, because the machine was shared at a load average of
-25 to 35 and its wall-clock times change with the load. CPU time is user plus
-system time of the whole pytest process tree, and the split between the model
-and the Python testbench comes from ``perf record`` at 200 Hz over the same
-run. The older version is that of the restored second stage of rank
-maintenance, before the refresh offers were registered, the timing unit got
-its flags and the scheduler's second stage was split, and it ran the same
-``swap_read_load`` test at the same time.
+A testbench that reads a signal below its top module does not find it
+unless the signal is listed in ``READ_SIGNALS``, so a new probe needs a line
+there. For probing by hand, ``LMB_PUBLIC_ALL=1`` builds with every signal
+public and writable, as cocotb would. The control file is written only when
+it changes, because a newer file makes Verilator generate the model again.
+A model built with and without ``LMB_PUBLIC_ALL`` uses the same build folder,
+so switching between the two builds it again.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 14 14 14 14 14
+Run times
+~~~~~~~~~
 
-   * - lmb_top model
-     - ``swap_read_load`` CPU s
-     - Model
-     - Python testbench
-     - ``scrub_walk`` CPU s
-     - Build CPU s, ``make -j 2``
-   * - Older version, ``--public-flat-rw``
-     - 99.8
-     - 74 s
-     - 22 s
-     - not run
-     - 545
-   * - This version, ``--public-flat-rw``
-     - 139.5
-     - 113 s
-     - 23 s
-     - 431.9
-     - 611
-   * - This version, lmb_top signals only
-     - 88.7
-     - 60 s
-     - 25 s
-     - 179.9
-     - 939
-
-So the slowdown of this version was all in the model, and the Python
-testbench cost the same. The C++ of the model grew from 69 MB to 83 MB. The
-functions of lmb_timing took 27 s of the older run and 30 s of this one, so
-the timing flags cost about 3 s, and the other 37 s are in the logic that
-Verilator inlines into the top module, which perf cannot split by unit. In
-both versions most of the model's time is in Verilator's input stage (the
-``ico`` functions), which runs once at the start of every evaluation, that is
-at every edge of any of the three clocks, and which holds the logic of most
-units. Without ``--public-flat-rw`` the same test takes 36% less CPU time
-than before and 11% less than the older version, and ``scrub_walk`` takes 58%
-less than before. Verilator takes longer to optimize that model, so its build
-costs about 330 CPU seconds more, once per run.
-
-CI time on two cores
-~~~~~~~~~~~~~~~~~~~~
-
-A whole ``.ci/run`` with these changes has not been run yet. We estimate a
-two-core run (``taskset -c 0,1``) as the CPU seconds of every check divided by
-two, plus the longest single job. The figures of the test runs come from the
-run-time table of ``dv/conftest.py`` for the seeds that CI runs, with the
-top-level rows scaled by the measurements above, and the others from the last
-``.ci/run`` on eight cores.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 20 30
-
-   * - Part
-     - CPU s
-     - Basis
-   * - Model builds of ``make test``, with coverage
-     - about 3,200
-     - lmb_top about 1,160 (Coverage, Cost), and 16 unit models 1,638 when
-       plain, plus 25%
-   * - Test runs of ``make test``, 278 nodes, with coverage
-     - 7,400 to 9,400
-     - run-time table, top-level rows at 0.65 to 0.95 of it (as
-       ``scrub_walk`` and ``swap_read_load``) and the commit time-out and
-       stress rows at 0.42 to 0.50, then 14% more for the top-level rows
-   * - ``make lint`` and ``make elab``
-     - about 1,000
-     - wall time of the last run, one process each
-   * - ``make formal``
-     - up to 1,600
-     - two tasks at once for 790 s
-   * - ``make mutants-ci``
-     - not measured
-     - 28 rows, each a build from the cache and a unit test
-   * - ``make figures`` and ``make coverage``
-     - under 100
-     -
-
-Without the planted faults that is 13,300 to 15,300 CPU seconds, or 6,600 to
-7,700 s on two cores, and the longest job (the commit-boundary proof, up to
-1,400 s) comes on top, so two cores will take more than 7,000 s. The three
-commit time-out tests (about 1,260 CPU seconds together in the table) will be
-much shorter once the rank-wait limit can be programmed.
+``make test`` prints the wall and CPU seconds of its build pass with the
+three longest builds, and at the end those of the whole run and the CPU
+seconds of its test runs. ``make ci`` prints the wall and CPU seconds of each
+check that runs beside the tests and of the whole run. CPU seconds are user
+and system time of the processes that the recipe's shell has waited for (the
+bash builtin ``times``), so they count the work whatever the load of the
+machine. The figures of the CI run of this version are in the README
+(Running, CI time).
 
 Logs and figures
 ~~~~~~~~~~~~~~~~
@@ -399,7 +309,8 @@ per pytest node, named after the node with ``/`` and ``::`` replaced
 repeated on pytest's captured output, where a failing test shows it. The
 outcome of each test goes to ``build/logs/results``, the pytest durations to
 the end of the test log and to ``build/logs/junit.xml``, and the time of every
-build that compiled anything to ``build/logs/builds.txt``.
+build that did any work to ``build/logs/builds.txt``, with its wall and CPU
+seconds.
 
 The performance and reconfiguration tests print each measured figure on one
 line of the form::
@@ -414,6 +325,20 @@ as met or missed, and fails if a figure of its list is missing or a
 ``FIGURE`` line cannot be read. It needs the logs of a full ``make test``, and
 ``make ci`` runs it right after the tests. The tests assert their targets
 themselves, so a missed target also fails ``make test``.
+
+Formal proofs
+-------------
+
+``make formal`` runs every task of every ``formal/*.sby`` in a folder of its
+own under ``build/formal``, ``FORMAL_JOBS`` at once, and prints one line per
+task with its result, its depth, and its wall and CPU seconds. Every process
+of a task is held to ``FORMAL_CPU`` CPU seconds (3,600 unless set, through
+``ulimit -t``), and the task to ``FORMAL_TIMEOUT`` seconds of wall time
+(14,400). The CPU limit is the one that decides, because on a shared machine
+the wall time of a proof can be several times its CPU time, and a proof that
+would finish must not become undecided. The wall-clock limit is only a
+backstop. A task that reaches either limit is reported as undecided and fails
+the target. The proofs themselves are described in Formal verification.
 
 Models
 ------
@@ -503,10 +428,13 @@ row never depends on the speed of the machine. A wall-clock limit backs this
 up, and its end is reported as ``timeout``, a failure. The limit is ten times
 the test's run time on the unchanged tree (``--timeout-factor``), and at
 least 600 seconds (``--timeout``). Under ``--baseline`` the run time is that
-of ``make test``, and until ``make test`` has written it, the time that
-``dv/conftest.py`` lists for the test. The build has a limit of its own of an
+of ``make test``, and until ``make test`` has written it, the time that the
+run-time table lists for the test. The build has a limit of its own of an
 hour, because a build time does not scale with the test. A row that names a
-proof file in its proof column is judged by eqy instead.
+proof file in its proof column is judged by eqy instead. Every process of a
+proof is held to ``--proof-timeout`` CPU seconds (1,800), so that a busy
+machine slows a proof but cannot stop one that would finish, and the proof
+to ``--proof-wall`` seconds of wall time (14,400) as a backstop.
 
 ============= ===============================================================
 Result        Meaning
@@ -515,7 +443,7 @@ killed        the test failed, which is the aim
 equivalent    eqy proved the faulty copy equal to the design
 survived      the test passed with the fault in place
 not proved    eqy did not prove the row's proof
-undecided     the proof ran past its limit (``--proof-timeout``, 1,800 s)
+undecided     the proof reached its CPU or wall-clock limit
 no build      the mutated copy does not compile, so the row must be removed
 timeout       the test or its build ran past the wall-clock limit
 gone          the old text is on no line near the recorded one
