@@ -15,10 +15,10 @@ and eqy are there, installs the Python packages pinned in
 ``make ci`` starts lint, elab, formal and mutants-ci in the background, each
 with its log in ``build/infra/ci``, and runs test in the foreground and
 figures and coverage after it. When all of them have ended it prints the four
-logs with the wall and CPU seconds each took, repeats the pytest summary
-line, and ends with the wall and CPU seconds of the whole run and a line that
-lists the failed checks. Every check runs even
-when another one fails, and the exit status is non-zero if any check failed.
+logs with the wall and CPU seconds each took, repeats the pytest summary line,
+and ends with the wall and CPU seconds of the whole run and a line that lists
+the failed checks. Every check runs even when another one fails, and the exit
+status is non-zero if any check failed.
 
 Targets
 -------
