@@ -263,14 +263,15 @@ to P30 held.
        subtracts T_RCD + CL + 8 tCK as DRAM time, and the read return path
        sends a response only once all its sectors are in, so the three burst
        gaps of a 256-byte read count as time in the buffer. Adding them to
-       the 64-byte figure gives about 53.6 link cycles for an unloaded
-       256-byte read on this version (41.1 + 48 tCK) and about 48.5 before
-       it (39.1 + 36 tCK). These are estimates, not measurements.
+       the 64-byte figure of the reviewed sources puts an unloaded 256-byte
+       read over the target of 48 link cycles. This is an estimate, not a
+       measurement.
      - target at risk, not measured
      - Fixed. The interface specification (Latency) counts the
        slot-rounded T_CCD_L gaps between the bursts of a read as DRAM time, and
-       the burst chain of P2 issues them at that spacing. ``test_perf``
-       latency measured 44.7 link cycles for 256-byte reads before the chain.
+       the burst chain of P2 issues them at that spacing. In the ``make
+       test`` of this version ``test_perf`` latency measured 40.7 link cycles
+       for 256-byte reads.
      - ``test_perf`` latency (12 trials each of 32, 64, 128 and 256 bytes)
    * - P4. A WR of rank 0 is in slot 0 of cycle *n*, and a RD of rank 1 is
        the only column candidate. T_WTR_RANK (10 tCK) allows the RD in slot 1
@@ -384,9 +385,9 @@ to P30 held.
      - ``test_order::same_address``, sched unit scoreboard
    * - P14. Budgets. An unloaded 64-byte read to a closed bank gets its ACT
        one cycle later through the issue stage and its RD one cycle past
-       T_RCD, 8 tCK or 2.1 link cycles in all. ``test_perf`` latency measured
-       41.1 link cycles on this version against 39.1 before and a target of
-       48. The WR data lead is unchanged, and
+       T_RCD, 8 tCK or 2.1 link cycles in all. In the ``make test`` of this
+       version ``test_perf`` latency measured 40.1 link cycles for 64-byte
+       reads against a target of 48. The WR data lead is unchanged, and
        the timing-set commit figure (224 cycles, counted to the first command
        that only the new set allows) grows by one or two cycles against
        1,000.
@@ -457,12 +458,13 @@ to P30 held.
        floor of 95% of the DRAM limit, a listed known issue (strict expected
        failure); sched unit ``test_burst_chain`` reports 58.7%
    * - P18. Latency budget with chaining. A 256-byte read to a closed bank
-       takes 3 x 12 = 36 tCK (9.4 link cycles) more than a 64-byte read. From
-       the measured 41.1 link cycles less the cycle that the look-ahead
-       permissions save after the ACT (1.0), that is about 49.5 link cycles
-       under the present definition of DRAM time (T_RCD + CL + 8 tCK), over
-       48. It meets the target only with DRAM time that includes the gaps
-       between bursts, as P3 plans, which gives about 40.1 for every size. The
+       takes 3 x 12 = 36 tCK (9.4 link cycles) more than a 64-byte read.
+       Added to the 64-byte figure of the reviewed sources, less the cycle
+       that the look-ahead permissions save after the ACT, that is over 48
+       under the present definition of DRAM time (T_RCD + CL + 8 tCK). It
+       meets the target only with DRAM time that includes the gaps between
+       bursts, as P3 plans, which gives about the 64-byte figure for every
+       size. The
        same definition subtracts 8 tCK for the burst of a 32-byte read, whose
        BC8 burst is 8 beats (4 tCK), so the 32-byte figure would come out
        about one link cycle better than the buffer is. If the gaps were taken
