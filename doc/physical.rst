@@ -209,13 +209,13 @@ There is no false path, multicycle path or case analysis.
 Timing before layout
 --------------------
 
-The area script of ABC leaves high fan-out nets in one of two shapes. Either
-a long chain of ``BUFx2`` cells drives the loads, or a single small gate
-drives all of them (one ``INVx1`` on the 64 bank trackers of
-``lmb_timing``). Neither survives into layout, because the flow takes the
-synthesis buffers out and rebuilds the net, so ``make synth`` repairs the
-netlist electrically before it times anything. ``syn/sta.tcl`` loads ``1_synth.odb``, the database that the floorplan step
-reads, and runs these steps on it.
+The area script of ABC leaves high fan-out nets in one of two shapes. Either a
+long chain of ``BUFx2`` cells drives the loads, or a single small gate drives
+all of them (one ``INVx1`` on the 64 bank trackers of ``lmb_timing``). Neither
+survives into layout, because the flow takes the synthesis buffers out and
+rebuilds the net, so ``make synth`` repairs the netlist electrically before it
+times anything. ``syn/sta.tcl`` loads ``1_synth.odb``, the database that the
+floorplan step reads, and runs these steps on it.
 
 .. list-table::
    :header-rows: 1
@@ -254,12 +254,11 @@ after each step and the run time of the repair.
 Without the repair the slack of the netlist as mapped says little about
 layout. On earlier sources the setup and hold slack of a unit changed
 considerably with it, so every slack before layout in this document is taken
-after it.
-Plain ``repair_design`` before placement left the enable of the CRC state
-flops of the ``lmb_link`` transmitter on one ``INVx4`` with no buffer tree,
-and the paths through it failed setup. That is why the pre-placement mode is
-needed. The whole design is repaired in one piece, and the run time of its
-repair is given in `Whole design`_.
+after it. Plain ``repair_design`` before placement left the enable of the CRC
+state flops of the ``lmb_link`` transmitter on one ``INVx4`` with no buffer
+tree, and the paths through it failed setup. That is why the pre-placement
+mode is needed. The whole design is repaired in one piece, and the run time of
+its repair is given in `Whole design`_.
 
 Clocks stay ideal and there is no wire yet, so slack on logic paths is still
 somewhat optimistic. Hold slack at an input port is now measured through the
@@ -283,10 +282,10 @@ Whole design
 (``SYNTH_HIERARCHICAL=1``, ``ABC_AREA=1``, now the defaults of
 ``syn/config.mk``). Flattened and with the speed script, the final ABC mapping
 of the whole design did not finish, so the hierarchy is kept. With the
-hierarchy kept, ABC maps each module on its own, and the area script runs one mapping pass where the
-speed script runs five rounds of resynthesis, so every module finishes. Note
-that the area script does not size for speed, so the slack below is somewhat
-pessimistic against a speed mapping.
+hierarchy kept, ABC maps each module on its own, and the area script runs one
+mapping pass where the speed script runs five rounds of resynthesis, so every
+module finishes. Note that the area script does not size for speed, so the
+slack below is somewhat pessimistic against a speed mapping.
 
 The figures below are those of ``make synth`` (``SYNTH_TOPS`` at its
 default, ``lmb_top``) on a copy of ``rtl/`` taken at 2026-12-21 17:34:02 UTC,
@@ -365,8 +364,8 @@ The worst memory-clock path ends in ``lmb_admit``, from the tag table's
 blocked bits into the read-wait count of a new slot. Ports that feed a
 register straight are repaired for hold in layout in any case.
 
-The unit documents take their synthesis figures from the table above. A
-unit synthesized alone with ``make synth SYNTH_TOPS=<unit>`` sees the 30 %
+The unit documents that give synthesis figures take them from the table above.
+A unit synthesized alone with ``make synth SYNTH_TOPS=<unit>`` sees the 30 %
 port delays instead of its neighbours, so its slack differs from that of the
 same block inside ``lmb_top``.
 
@@ -377,9 +376,8 @@ Area
 cells of the whole design (`Whole design`_). Most of ``lmb_timing`` is the
 magnitude compares of the elapsed counters in its bank trackers, one per bank
 of each rank and sub-channel, and the registered flags of its two permission
-sets. The age and same-bank matrices of ``lmb_queues`` store only
-the pairs above the diagonal, and the full matrices are rebuilt from them
-with wires.
+sets. The age and same-bank matrices of ``lmb_queues`` store only the pairs
+above the diagonal, and the full matrices are rebuilt from them with wires.
 
 Layout
 ------
