@@ -30,18 +30,18 @@ CPU seconds, for example (from the ``make ci`` of this version)::
 
 Every process of a task is held to ``FORMAL_CPU`` CPU seconds (3,600 unless
 set), and the task to ``FORMAL_TIMEOUT`` seconds of wall time (14,400). The
-limit is in CPU time because on a machine shared with other work the wall
-time of a proof can be several times its CPU time, and a proof that would
-finish must not become undecided. A counterexample, an undecided proof, or a
-process or task that reaches its limit fails the target. Work folders, logs and traces are placed in
-``build/formal/<task>/<file>_<task>``. Every task gets a folder of its own,
-because sby keeps one status database for the tasks of a file under their
-common prefix, and two tasks writing it at once made one of them stop with a
-database error.
+limit is in CPU time because on a machine shared with other work the wall time
+of a proof can be several times its CPU time, and a proof that would finish
+must not become undecided. A counterexample, an undecided proof, or a process
+or task that reaches its limit fails the target. Work folders, logs and traces
+are placed in ``build/formal/<task>/<file>_<task>``. Every task gets a folder
+of its own, because sby keeps one status database for the tasks of a file
+under their common prefix, and two tasks writing it at once made one of them
+stop with a database error.
 
-The bounded link tasks run on the bit-level engine of ABC (``bmc3``), which
-is much faster on them than the SMT engine. The bounded commit-boundary task runs on ``smtbmc`` with bitwuzla. The
-cover tasks use ``smtbmc`` with yices.
+The bounded link tasks run on the bit-level engine of ABC (``bmc3``), which is
+much faster on them than the SMT engine. The bounded commit-boundary task runs
+on ``smtbmc`` with bitwuzla. The cover tasks use ``smtbmc`` with yices.
 
 .. list-table::
    :header-rows: 1
@@ -273,12 +273,12 @@ it at zero (``setundef -zero -init``), which removes no behaviour because it
 is read only after an image has been taken.
 
 The bounded task stops at depth 22, because every further step costs a large
-share of the whole run. Traffic starts at cycle 12 at the earliest, and a second image
-taken during bring-up applies its timing set from cycle 14. Within depth 22
-the cover task reaches a window of four cycles, a retirement that times out
-after its wait and an applied retirement (steps 18 to 20). A commit that
-names every group and waits for nothing is answered at cycle 23 at the
-earliest, and one with the longest window and both waits at their longest
+share of the whole run. Traffic starts at cycle 12 at the earliest, and a
+second image taken during bring-up applies its timing set from cycle 14.
+Within depth 22 the cover task reaches a window of four cycles, a retirement
+that times out after its wait and an applied retirement (steps 18 to 20). A
+commit that names every group and waits for nothing is answered at cycle 23 at
+the earliest, and one with the longest window and both waits at their longest
 at cycle 29, so neither is reached, nor is a second live commit or a live
 commit after a later datapath reset.
 

@@ -153,10 +153,9 @@ The counterexamples, in words:
 What it leaves out
 ------------------
 
-A run with four requests at two slots did not finish, so the default run
-stops at three requests. The model has a single block, so the
-block compare is trivial and the patch of the previous decision is the only
-bypass it exercises. Error outcomes, request IDs, the second sub-channel,
-multi-block bursts beyond one sector per burst, output buffer backpressure
-and the free-list pipelines are not modelled. These are covered by the unit
-tests.
+A run with four requests at two slots did not finish, so the default run stops
+at three requests. The model has a single block, so the block compare is
+trivial and the patch of the previous decision is the only bypass it
+exercises. Error outcomes, request IDs, the second sub-channel, multi-block
+bursts beyond one sector per burst, output buffer backpressure and the
+free-list pipelines are not modelled. These are covered by the unit tests.

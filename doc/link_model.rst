@@ -173,7 +173,7 @@ and runs far longer.
    * - wide, two in flight
      - as wide, ``CHAN`` 2, ``CHECK_LIVENESS`` false
      - over 68,900,000
-     - stopped by hand without an error, not complete
+     - stopped without an error, not complete
    * - finding 1
      - ``EPOCH_ECHO`` false
      - 49,952
