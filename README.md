@@ -207,33 +207,32 @@ built or a weakness that was found, with its reason.
 | Item | Reason |
 |---|---|
 | Whole design timed before layout only | `make synth` of this version's RTL (hierarchy kept, area script, timed after the flow's electrical repair) meets all three clocks at the slow corner with +50.4 ps on the memory clock, the smallest margin, on a path inside lmb_admit (doc/physical.rst, Whole design). The netlist is not sized for speed, wires are estimated from wire-load models, and no layout of the whole design exists, so the margin after placement and routing is not known. |
-| Whole design maps only with the ABC area script | With the speed script and a flattened design the final mapping ran almost four hours without finishing, so `syn/config.mk` keeps the hierarchy and uses the area script. The slack figures are thus of a netlist not sized for speed. |
-| Area | This version is 1,575,633 cells in `make synth` (lmb_queues 394,041, lmb_timing 318,288, lmb_sched 315,296, lmb_rdret 157,978). The look-ahead flags took lmb_timing from 190,379 cells and the burst chain lmb_sched from 250,856. Past 40,000 cells, layout runs at reduced sizes (doc/physical.rst, Layout). |
+| Whole design maps only with the ABC area script | With the speed script and a flattened design the final mapping of the whole design did not finish, so `syn/config.mk` keeps the hierarchy and uses the area script. The slack figures are thus of a netlist not sized for speed. |
+| Area | This version is 1,575,633 cells in `make synth` (lmb_queues 394,041, lmb_timing 318,288, lmb_sched 315,296, lmb_rdret 157,978). Past 40,000 cells, layout runs at reduced sizes (doc/physical.rst, Layout). |
 | Maintenance commands wait for the yield | The offers of lmb_refresh are registered, and the scheduler grants an offer only once the yield it registered from the previous cycle's offer keeps requests off the rank. A refresh, precharge, mode write or ZQ command therefore issues two memory cycles after the timing allows, or three when its rank has a command on `cmd_o` then. Power-down and self-refresh exit are not delayed. These delays were not measured again after the scheduler got its issue stage. |
 | Separate requests to one bank 20 tCK apart | The bursts of one request issue at the slot-rounded T_CCD_L (12 tCK for reads, T_CCD_L_WR of 44 tCK for writes at the reset timing), but two requests to one bank are 20 tCK apart, because stage one of the queues names the next winner of a bank only after the previous entry has been removed. `test_perf` single_bank_stream measures 256-byte reads to one bank against the 66.7% of the data bus that the DRAM allows and fails its floor of 95% of that limit (SINGLE_BANK_FIGURE); it stays in the suite as an expected failure. The default address map spreads consecutive blocks over sub-channels, ranks and banks, so the random and sequential figures are not affected. |
 | Look-ahead permissions pause after a bound change | In the cycle after any change of the timing bounds or the refresh mode (a swap window opening or closing, a power or refresh-rate commit), `ok_ahead_o` of lmb_timing permits nothing, so the scheduler's pick stage loses one cycle of picks at each such change. The issue stage still checks `ok_o`, so no limit is broken. The assertion that the next `ok_o` permits nothing that `ok_ahead_o` refused is checked per rank and skips a rank that had a command; the finer rule per command is checked only by the timing unit's testbench. |
-| Early WR read from the command bus | lmb_wdata reads the SRAM in the WR's own cycle, addressed from the scheduler's command register, so that register reaches the bank arbitration and `wdat_ready_o`. Alone the unit meets by +57.9 ps on that path with 30 % port delays; inside lmb_top it has not been timed. |
+| Early WR read from the command bus | lmb_wdata reads the SRAM in the WR's own cycle, addressed from the scheduler's command register, so that register reaches the bank arbitration and `wdat_ready_o`. In `make synth` of lmb_top the worst path that ends in lmb_wdata starts at that register and has +763.5 ps. |
 | Power-down waits a little longer than needed | No PDE is decided until CL + 11 tCK after the rank's last RD and T_WR + 3 tCK after its last WR, rounded up to memory cycles, plus three cycles of the offer pipeline, a few cycles past the DDR5 minimum that the specification states. |
 | ZQCal Start can be late by one refresh | A due ZQCal Start goes ahead of any refresh that has room, but a refresh already under way finishes first, so the Start can come up to T_WR + T_RP + T_RFC after it fell due. |
 | Scrub hold only partly covered | The hold that keeps a scrub RD to `SCRUB_RATE` after the previous one was checked in the admission unit test and at the top level under the closed page policy at the reset timing (`test_scrub` scrub_walk, scrub_bandwidth_mix), and within the stress seeds; no directed top-level test uses the open page policy with scrub. |
 | ECC counts follow the responses | An event reaches its counter up to 64 register clock cycles after the last beat of its burst, so a count read right after a response can still be short. The tests read the counters once two reads agree. |
 | ECC log order within a memory cycle | Sectors of the two sub-channels decoded in the same memory cycle are logged in sub-channel order, so `LOG_ECC_ADDR` can name a burst of sub-channel 1 whose RD was 2 tCK earlier than the sub-channel 0 burst decoded beside it. The host ECC check of `test_ecc_random` accepts either burst of such a pair (seed 107 had one). |
-| Commit time-out shown only through settings | Traffic cannot hold a rank, so `test_reconfig` commit_timeout_rate, commit_timeout_retire and commit_timeout_register_reset provoke the time-out with T_RFC as long as tREFI and `COMMIT_WAIT` at 3,000 memory cycles (45 to 69 CPU s each in the two-core CI run). The reset value of 65,536 is only read back. |
+| Commit time-out shown only through settings | Traffic cannot hold a rank, so `test_reconfig` commit_timeout_rate, commit_timeout_retire and commit_timeout_register_reset provoke the time-out with T_RFC as long as tREFI and `COMMIT_WAIT` at 3,000 memory cycles. The reset value of 65,536 is only read back. |
 | Latency behind maintenance judged with the held time excluded | `test_perf` latency judges every trial, and a trial whose read met a refresh or a wake-up has the time its rank was held excluded as the interface specification (Latency) states. That time is excluded as a whole, including the part of the read's own path through the block that overlaps it, so a slow restart after a refresh would be hidden unless it cost more than about 26 link cycles. Few trials meet a refresh (2 of 48 in a run of the test alone), and none meets a wake-up, because power-down is off in `test_perf`; the held-time rules for wake-ups are checked only by `test_perf_rules`. |
 | Commit figure is an upper bound | Neither event of the specification's commit count is visible at the ports, so `commit_latency` counts from the COMMIT write to the first command only the new set allows, or COMMIT_DONE if that is sooner. |
-| Commit-boundary proof bounded | `make formal` checks the sequencer against a model written from the commit rules, at every port, to depth 22 (659 s on a loaded machine), at a reduced size (timing limits up to 7 tCK, wait limits up to 3). A commit that names every group, a second live commit and a live commit after a later datapath reset lie beyond that depth and are checked only by the Verilator twin of each property. The `COMMIT_WAIT` register and its crossing are covered by the lmb_cfg unit test only. |
+| Commit-boundary proof bounded | `make formal` checks the sequencer against a model written from the commit rules, at every port, to depth 22 (480 s, 173 CPU s in `make ci`), at a reduced size (timing limits up to 7 tCK, wait limits up to 3). A commit that names every group, a second live commit and a live commit after a later datapath reset lie beyond that depth and are checked only by the Verilator twin of each property. The `COMMIT_WAIT` register and its crossing are covered by the lmb_cfg unit test only. |
 | Held answer behind the committed copy covered only at random | The sequencer fix for a commit written just after a datapath reset and answered by the committed copy behind it has no directed unit test. The formal model and the random twin reach it. |
 | A request sent before a return commit is not held to status 5 | The specification lets such a request wait in the block past the exit refresh, so the tests accept either answer in class order, and wait for the answers to requests sent before the window opened before they write `COMMIT`. |
 | Upstream link has no margin at the read figure | In the random-read bandwidth run the upstream link was busy in 100.0% of its cycles. The read target is met, but a higher read rate could not be returned. |
 | CI time on an idle machine not measured | The `.ci/run` of 21 December 2026 on two cores of a shared machine took 5,680 s and 11,107 CPU s (Running, CI time), but its five eqy proofs stopped at once on a fault of the planted-fault tool (fixed since), so it failed. The proofs (1,819 CPU s, run alone afterwards) and the function split of the model builds came after it, so the two-core figure of this version (5,800 to 6,000 s) and the eight-core one (1,300 to 1,600 s) are estimates from CPU seconds. A `.ci/run` of this version's RTL on eight cores, shared with a whole-design synthesis, a layout and a second CI run (load 15 to 30), took 3,013 s and 13,212 CPU s (`make test` 3,008 s with model builds of 2,042 s, `make mutants-ci` 2,998 s: 24 killed, 5 equivalent, M009 waived), so no eight-core figure on an idle machine exists. The `.ci/run` of the landed version on eight cores, shared with the timing run of a whole-design synthesis and a layout, passed every check in 2,035 s and 11,991 CPU s (`make test` 2,031 s, `make mutants-ci` 1,987 s). |
-| Testbenches see only listed internal signals | Every model is built with only its ports public, because a public writable signal made Verilator evaluate all logic that reads it on every call of the model (three times the CPU time in `test_reconfig` swap_read_load). A testbench that reads a signal below its top module fails to find it unless the signal is listed in `READ_SIGNALS` of `dv/common/lmb_runner.py`, and `LMB_PUBLIC_ALL=1` builds with every signal public for probing by hand. |
-| Build and check flow document behind the build | doc/flow.rst does not yet describe the model builds with only ports public, the split of Verilator's functions, the run-time table in `dv/common/lmb_run_times.py` or the CPU-second limits of the formal and eqy runs; the Makefile, the README's Running section and doc/coverage.rst and doc/mutants.rst do. |
-| Stress seeds only in regress | Seeds 201 and 202 of `test_stress` took 78 and 82 CPU s in the two-core CI run, and CI runs those two while `make regress` runs the rest. Traffic now reaches a rank while it is retired or returned to service. |
+| Testbenches see only listed internal signals | Every model is built with only its ports public, because a public writable signal made Verilator evaluate all logic that reads it on every call of the model. A testbench that reads a signal below its top module fails to find it unless the signal is listed in `READ_SIGNALS` of `dv/common/lmb_runner.py`, and `LMB_PUBLIC_ALL=1` builds with every signal public for probing by hand. |
+| Stress seeds only in regress | CI runs seeds 201 and 202 of `test_stress` while `make regress` runs the rest. Traffic now reaches a rank while it is retired or returned to service. |
 | ECC event counts are exact only up to 4,095 pending events | The memory side keeps two 12-bit pending counters; the logged address is that of the latest event of each kind. |
 | Link proofs are bounded | The replay-buffer properties hold to depths 16 to 30 (`make formal`); a full buffer and sequence wrap are reached only in simulation. |
 | Murphi models are cut down | The link model's default run has one flit in flight, and a run with two did not finish in ten minutes. The hazard model leaves out IDs, errors, several blocks and the second sub-channel (doc/link_model.rst, doc/hazard_model.rst). |
-| Planted fault M009 waived | The reset value of free `lmb_queues_wrq` entries can be seen only across the queues and the scheduler, which masks invalid entries, so no test can see it, and an eqy proof did not finish in 40 minutes. It is the only waiver. |
-| Admission proofs of the planted faults are long | The eqy proofs of M010, M012 and M013 are single ABC runs of 342 to 456 CPU s each. Their limit is 30 minutes of CPU time per process, so a busy machine slows them but cannot stop them, with four hours of wall time as a backstop. |
+| Planted fault M009 waived | The reset value of free `lmb_queues_wrq` entries can be seen only across the queues and the scheduler, which masks invalid entries, so no test can see it, and an eqy proof on earlier sources did not finish. It is the only waiver. |
+| Admission proofs of the planted faults are long | The eqy proofs of M010, M012 and M013 are single ABC runs of 314 to 415 CPU s each. Their limit is 30 minutes of CPU time per process, so a busy machine slows them but cannot stop them, with four hours of wall time as a backstop. |
 | Coverage counts of early returns | Verilator does not count a branch or case item whose only statement is `return`, so the timing and refresh functions were rewritten to return once, at the end (proved equivalent with Yosys), and their totals differ from earlier runs. |
 | Mode write after self-refresh exit in 2x mode | The specification makes the mode write the first command after SRX, so no refresh can pair the counts first, and the 2x refresh counts can be odd at that write. The DDR5 pairing rule was not checked for this case. |
 | Layout finished for one unit only | The full-size `lmb_refresh` of this version (15,069 cells) is laid out with every net routed, no DRC violation and positive slack at both corners (setup +69.3 ps WC, hold +4.9 ps BC; doc/physical.rst, Layout results). The full-size `lmb_link` (31,437 cells, earlier sources) passed placement, clock tree synthesis and global routing with the port delays taken from the register clock pins (doc/physical.rst, Constraints), and was stopped 70% through the first detailed-routing iteration with 2,914 violations left, because its 12 GB of memory were needed by other builds. No other unit has been laid out to the end. |
