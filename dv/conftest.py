@@ -161,7 +161,13 @@ def pytest_runtest_logreport(report):
         folder = Path(results)
         folder.mkdir(parents=True, exist_ok=True)
         cpu = getattr(report, "lmb_cpu", 0.0)
-        (folder / result_name(report.nodeid)).write_text(f"{outcome} {report.duration:.1f} {cpu:.1f}\n")
+        # Written under a name of this process and then renamed, because the planted-fault
+        # runs read the file while make test runs, and under xdist the worker and the
+        # controller both write it
+        final = folder / result_name(report.nodeid)
+        partial = folder / f".{final.name}.{os.getpid()}.part"
+        partial.write_text(f"{outcome} {report.duration:.1f} {cpu:.1f}\n")
+        os.replace(partial, final)
 
 
 def result_name(nodeid):
