@@ -499,14 +499,20 @@ own, and the test runs with ``--runxfail``.
 
 A hung or slowed simulation is ended by the testbench, through its own
 watchdog or the simulated-time bound of every unit test, so the result of a
-row never depends on the speed of the machine. A wall-clock limit backs this
-up, and its end is reported as ``timeout``, a failure. The limit is ten times
-the test's run time on the unchanged tree (``--timeout-factor``), and at
-least 600 seconds (``--timeout``). Under ``--baseline`` the run time is that
-of ``make test``, and until ``make test`` has written it, the time that
-``dv/conftest.py`` lists for the test. The build has a limit of its own of an
-hour, because a build time does not scale with the test. A row that names a
-proof file in its proof column is judged by eqy instead.
+row never depends on the speed of the machine. A CPU-time limit backs this
+up. Each process of a run may take ten times the test's CPU seconds on the
+unchanged tree (``--timeout-factor``), and at least 600 CPU seconds
+(``--timeout``). Under ``--baseline`` those are the CPU seconds of ``make
+test`` if it has written them when the run starts, and otherwise those that
+``dv/common/lmb_run_times.py`` lists for the test. A wall-clock limit four
+times as long (``--wall-factor``) only ends a stuck run, because beside
+``make test`` the wall time of a run can be several times its CPU time. The
+end of either limit is reported as ``timeout``, a failure, and never as a
+kill, although the simulator stopped by ``SIGXCPU`` fails the test like one.
+Each process of the lint and the model build may take an hour of CPU time,
+with four hours of wall time as the backstop, because a build time does not
+scale with the test. A row that names a proof file in its proof column is
+judged by eqy instead.
 
 ============= ===============================================================
 Result        Meaning
@@ -517,7 +523,7 @@ survived      the test passed with the fault in place
 not proved    eqy did not prove the row's proof
 undecided     the proof ran past its limit (``--proof-timeout``, 1,800 s)
 no build      the mutated copy does not compile, so the row must be removed
-timeout       the test or its build ran past the wall-clock limit
+timeout       the test or its build ran past its CPU or wall-clock limit
 gone          the old text is on no line near the recorded one
 ambiguous     two lines equally near the recorded one hold the old text
 test fails    the test fails without the mutant too

@@ -19,9 +19,10 @@ A row is killed only when its own test fails on the faulty copy. The test
 can fail through a check of the testbench, an assertion of the RTL, the
 testbench's cycle watchdog, or the bound in simulated time that every unit
 test has (``dv/common/lmb_budget.py``, about three times its longest case).
-A build error or a wall-clock time-out is never a kill. The wall-clock limit
-is ten times the test's run time on the unchanged tree, and at least ten
-minutes, so it is only a backstop and never decides a row on a slow machine.
+A build error or a time-out is never a kill. Each process of a run may take
+ten times the test's CPU seconds on the unchanged tree, and at least ten
+minutes of CPU time, so a slow machine cannot stop a run that would finish.
+A wall-clock limit four times as long is only a backstop for a stuck run.
 
 A row whose test passes has survived. It then gets a new or stronger test,
 or an eqy proof that the fault cannot be seen at the ports, and the test or

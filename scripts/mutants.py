@@ -31,11 +31,17 @@ MAX_WAIVED = 2
 NEAR = 200
 PASSING = ("killed", "equivalent")
 POLL = 5
-BUILD_TIMEOUT = 3600
+# Bounds of a model build or lint in a copy: CPU seconds of each process, and a wall-clock
+# backstop several times longer, because on a machine shared with make test and other work
+# the wall time of a build can be several times its CPU time
+BUILD_CPU = 3600
+BUILD_WALL = 14400
+# The simulator of a run was stopped at its CPU bound (SIGXCPU)
+CPU_STOP = re.compile(r"(return code:|Simulation failed:) -24\b")
 LONG = 300
 COPY_IGNORE = shutil.ignore_patterns(".git", "build", "sim_build", "__pycache__", ".venv")
 
-# Expected run seconds of a test, from the table that orders make test. It is loaded from its
+# Expected CPU seconds of a test, from the table that orders make test. It is loaded from its
 # file, because eqy runs this script with a Python that has no pytest.
 _spec = spec_from_file_location("lmb_run_times", ROOT / "dv" / "common" / "lmb_run_times.py")
 _run_times = module_from_spec(_spec)
@@ -351,18 +357,20 @@ def pytest_command(test):
             "--runxfail", "-x", "-q"]
 
 
-def run_pytest(tree, test, limit, log_name="pytest.log", build_only=False):
+def run_pytest(tree, test, limit, log_name="pytest.log", build_only=False, cpu_limit=None):
     """Run one pytest node in tree. Returns the exit code or None, the wall seconds and the
     CPU seconds."""
-    return run_counted(pytest_command(test), tree, test_env(tree, build_only), tree / log_name, limit)
+    return run_counted(pytest_command(test), tree, test_env(tree, build_only), tree / log_name, limit,
+                       cpu_limit)
 
 
 def build_model(tree, test):
     """Build the test's model alone, so that the run after it is timed without the build.
     Returns a result that ends the row, or None when the model is built, and the CPU
     seconds of the build."""
-    code, _, cpu = run_pytest(tree, test, lambda: BUILD_TIMEOUT, "model.log", build_only=True)
-    if code is None:
+    code, _, cpu = run_pytest(tree, test, lambda: BUILD_WALL, "model.log", build_only=True,
+                              cpu_limit=BUILD_CPU)
+    if code is None or code == -signal.SIGXCPU:
         return "timeout", cpu
     if code == 5:
         return "no test ran", cpu
@@ -375,21 +383,30 @@ def build_model(tree, test):
 
 
 class Limit:
-    """Wall-clock limit of one test run: a multiple of the test's run time on the unchanged
-    tree, and never less than the floor. Under --baseline that time comes from the outcome of
-    make test as soon as it is there, and until then from the expected run time of
-    dv/common/lmb_run_times.py."""
+    """Bounds of one test run. Each process may take a multiple of the test's CPU seconds on
+    the unchanged tree, and never less than the floor. Under --baseline those seconds come
+    from the outcome of make test if it is there when the run starts, and otherwise from the
+    expected seconds of dv/common/lmb_run_times.py. The wall-clock limit is a backstop
+    several times longer, which only a stuck run reaches, because the wall time of a run
+    beside make test can be several times its CPU time."""
 
     def __init__(self, test, args, measured=None):
         self.test, self.args, self.measured = test, args, measured
+        self.bound = None
 
     def reference(self):
         if self.measured is None and self.args.baseline is not None:
             self.measured = baseline_outcome(self.test, self.args.baseline)[1]
         return self.measured if self.measured is not None else expected_seconds(self.test)
 
+    def cpu(self):
+        # Fixed at the start of the run, which the process limit takes
+        if self.bound is None:
+            self.bound = int(max(self.args.timeout, self.args.timeout_factor * self.reference()))
+        return self.bound
+
     def __call__(self):
-        return max(self.args.timeout, self.args.timeout_factor * self.reference())
+        return self.args.wall_factor * self.cpu()
 
 
 def builds(tree, unit, file):
@@ -404,7 +421,7 @@ def builds(tree, unit, file):
         top = flist.stem if flist.stem.startswith("lmb_") else f"lmb_{flist.stem}"
         command = ["verilator", "--lint-only", "--quiet-stats", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                    "--top-module", top, "-f", f"rtl/{flist.name}", "-f", "rtl/sim_models.f"]
-        code, _, used = run_counted(command, tree, env, tree / "lint.log", lambda: BUILD_TIMEOUT)
+        code, _, used = run_counted(command, tree, env, tree / "lint.log", lambda: BUILD_WALL, BUILD_CPU)
         cpu += used
         log += (tree / "lint.log").read_text(errors="replace")
         if code != 0:
@@ -442,8 +459,16 @@ def fresh_copy(slot):
     return slot
 
 
+def stopped(code, tree):
+    """Whether a bound ended the run: the wall-clock backstop, or the CPU bound in pytest or
+    in the simulator. Such a run is never a kill."""
+    if code is None or code == -signal.SIGXCPU:
+        return True
+    return code != 0 and bool(CPU_STOP.search((tree / "pytest.log").read_text(errors="replace")))
+
+
 def judge(code, tree):
-    if code is None:
+    if stopped(code, tree):
         return "timeout"
     # Verilator compile errors carry a column, and run-time errors do not
     if code == 1 and COMPILE_ERROR.search((tree / "pytest.log").read_text(errors="replace")):
@@ -480,10 +505,12 @@ def run_one(row, slot, limit, keep):
         result, used = build_model(tree, row["test"])
         cpu += used
         if result is None:
-            code, seconds, used = run_pytest(tree, row["test"], limit)
+            code, seconds, used = run_pytest(tree, row["test"], limit, cpu_limit=limit.cpu())
             cpu += used
             result = judge(code, tree)
             reason = first_failure(tree) if result == "killed" else ""
+            if result == "timeout":
+                reason = "wall-clock backstop" if code is None else f"{limit.cpu()} CPU s per process"
     if keep:
         kept = BUILD / "mutants" / row["id"]
         shutil.rmtree(kept, ignore_errors=True)
@@ -498,18 +525,19 @@ def result_name(nodeid):
 
 
 def read_outcome(path):
+    """Outcome and CPU seconds of one outcome file of make test."""
     words = path.read_text().split()
     if not words:
         return None, None
-    seconds = float(words[1]) if len(words) > 1 and re.match(r"^[0-9.]+$", words[1]) else None
+    seconds = float(words[2]) if len(words) > 2 and re.match(r"^[0-9.]+$", words[2]) else None
     return words[0], seconds
 
 
 def baseline_outcome(test, folder):
-    """Outcome and run seconds of the test in a make test that runs beside this one, or None
+    """Outcome and CPU seconds of the test in a make test that runs beside this one, or None
     for either while make test has not written them. A row that names a parametrized test
     function takes its cases together once make test has ended: passed if all of them
-    passed, and the sum of their run seconds."""
+    passed, and the sum of their CPU seconds."""
     outcome = folder / result_name(test)
     if outcome.exists():
         return read_outcome(outcome)
@@ -548,21 +576,22 @@ def wait_for_models(folder):
 
 
 def unchanged_run(slot, test, args):
-    """Run the test on an unchanged copy. Returns the outcome, its run seconds and the CPU
-    seconds of the build and the run."""
+    """Run the test on an unchanged copy. Returns the outcome, the CPU seconds of the run and
+    those of the build and the run."""
     tree = fresh_copy(slot)
     failed, cpu = build_model(tree, test)
     if failed is not None:
         return "no build", None, cpu
-    code, seconds, used = run_pytest(tree, test, Limit(test, args))
-    outcome = "passed" if code == 0 else "timeout" if code is None else f"exit {code}"
-    return outcome, seconds, cpu + used
+    limit = Limit(test, args)
+    code, _, used = run_pytest(tree, test, limit, cpu_limit=limit.cpu())
+    outcome = "passed" if code == 0 else "timeout" if stopped(code, tree) else f"exit {code}"
+    return outcome, used, cpu + used
 
 
 def run_job(rows, slots, args, reference_cpu):
     """Rows that share a test file, in one slot. Each test must pass on an unchanged copy,
     because a test that fails there cannot judge a mutant. Without a baseline folder that run
-    comes first, a failing test's rows are not run, and its run time sets the rows' limit.
+    comes first, a failing test's rows are not run, and its CPU seconds set the rows' bounds.
     With one, the rows run first and the outcome of make test decides afterwards, and the
     test runs here only if make test left no outcome for it. The CPU seconds of the runs on
     the unchanged tree go into reference_cpu."""
@@ -577,8 +606,8 @@ def run_job(rows, slots, args, reference_cpu):
             for test in tests:
                 outcome, measured[test], reference_cpu[test] = unchanged_run(slot, test, args)
                 if measured[test] is not None:
-                    print(f"{test}: {outcome} on the unchanged tree in {measured[test]:.0f} s, "
-                          f"{reference_cpu[test]:.0f} CPU s", flush=True)
+                    print(f"{test}: {outcome} on the unchanged tree in {measured[test]:.0f} CPU s, "
+                          f"{reference_cpu[test]:.0f} CPU s with the build", flush=True)
                 if outcome != "passed":
                     failing.add(test)
                     print(f"{test}: fails without any mutant ({outcome}), so its rows are not run")
@@ -774,9 +803,11 @@ def main():
     run_parser.add_argument("--proofs", type=int, default=2, help="eqy proofs run at once")
     run_parser.add_argument("--proof-jobs", type=int, default=2, help="partitions each proof runs at once")
     run_parser.add_argument("--timeout", type=int, default=600,
-                            help="least wall-clock seconds a test run may take")
+                            help="least CPU seconds each process of a test run may take")
     run_parser.add_argument("--timeout-factor", type=float, default=10,
-                            help="wall-clock limit of a test run as a multiple of its time on the unchanged tree")
+                            help="CPU limit of a test run as a multiple of its CPU seconds on the unchanged tree")
+    run_parser.add_argument("--wall-factor", type=float, default=4,
+                            help="wall-clock backstop of a test run as a multiple of its CPU limit")
     run_parser.add_argument("--proof-timeout", type=int, default=1800,
                             help="CPU seconds of each process of a proof")
     run_parser.add_argument("--proof-wall", type=int, default=14400,
