@@ -11,21 +11,25 @@ import pytest
 from cocotb.triggers import FallingEdge
 
 import lmb_layout as L
-from lmb_runner import ROOT, read_filelist, run_sim
+from lmb_runner import BUILD, ROOT, read_filelist, run_sim
 from sched_bench import Read, SchedBench, Write
 from sched_fields import TIMING_DEFAULTS, bank_index
 from timing_model import TimingModel
 
 SEEDS = json.loads((ROOT / "dv" / "tests" / "cases" / "sched_seeds.json").read_text())
 MODEL_TIMING = os.environ.get("SCHED_TIMING", "model") == "model"
-RESULTS = ROOT / "build" / "unit_sched"
+RESULTS = BUILD / "unit_sched"
 BW_START, BW_END = 2000, 20000
 
 
 def report(name, text):
+    # Printed as well, because every run of every worker appends to the figure list and
+    # only the node's log tells this run's figure from an earlier one
+    line = f"{'model' if MODEL_TIMING else 'rtl'} timing, {name}: {text}"
+    print(line)
     RESULTS.mkdir(parents=True, exist_ok=True)
     with open(RESULTS / "figures.txt", "a") as f:
-        f.write(f"{'model' if MODEL_TIMING else 'rtl'} timing, {name}: {text}\n")
+        f.write(line + "\n")
 
 
 def bench(dut, **kwargs):
