@@ -226,7 +226,7 @@ define lmb_snapshot
 	done
 endef
 
-.PHONY: synth pnr pnr-table
+.PHONY: synth pnr pnr-cells pnr-table
 
 synth:
 	$(call lmb_snapshot,$(BUILD)/synth/src)
@@ -246,21 +246,47 @@ pnr:
 	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
 
 # One unit on the copy that make pnr took. A reduced build is linted at its
-# sizes first, because the shipped lint sees only the full sizes.
+# sizes first, because the shipped lint sees only the full sizes. pnr_lint takes
+# the unit and the source copy.
 PNR_SRC = $(BUILD)/pnr/src
-pnr_list = $(PNR_SRC)/rtl/$(patsubst lmb_%,%,$(1)).f
+pnr_list = $(2)/rtl/$(patsubst lmb_%,%,$(1)).f
+pnr_lint = $(if $(PNR_SIZES_$(1)), \
+  LMB_ROOT=$(2) $(VERILATOR) --lint-only --quiet-stats -Wall $(addprefix +define+,$(PNR_SIZES_$(1))) \
+    --top-module $(1) $(2)/rtl/lint_waivers.vlt -f $(call pnr_list,$(1),$(2)) -f $(2)/rtl/sim_models.f && \
+  LMB_ROOT=$(2) $(SLANG) --quiet -Werror --error-limit=0 $(addprefix -D,$(PNR_SIZES_$(1))) \
+    --top $(1) -f $(call pnr_list,$(1),$(2)) -f $(2)/rtl/sim_models.f)
 
 pnr-unit-%:
-	$(if $(PNR_SIZES_$*), \
-	  LMB_ROOT=$(PNR_SRC) $(VERILATOR) --lint-only --quiet-stats -Wall $(addprefix +define+,$(PNR_SIZES_$*)) \
-	    --top-module $* $(PNR_SRC)/rtl/lint_waivers.vlt -f $(call pnr_list,$*) -f $(PNR_SRC)/rtl/sim_models.f && \
-	  LMB_ROOT=$(PNR_SRC) $(SLANG) --quiet -Werror --error-limit=0 $(addprefix -D,$(PNR_SIZES_$*)) \
-	    --top $* -f $(call pnr_list,$*) -f $(PNR_SRC)/rtl/sim_models.f)
+	$(call pnr_lint,$*,$(PNR_SRC))
 	$(ORFS) WORK_HOME=$(BUILD)/pnr LMB_TOP=$* LMB_SRC=$(PNR_SRC) \
 	  VERILOG_DEFINES="$(addprefix -D,$(PNR_SIZES_$*))"
 	$(ORFS) WORK_HOME=$(BUILD)/pnr LMB_TOP=$* LMB_SRC=$(PNR_SRC) \
 	  VERILOG_DEFINES="$(addprefix -D,$(PNR_SIZES_$*))" LMB_STAGE=final \
 	  RUN_SCRIPT=$(PNR_SRC)/syn/sta.tcl RUN_LOG_NAME_STEM=lmb_sta run
+
+# Cells of every unit in PNR_TOPS at its layout size, from the flow's synthesis
+# alone, on a copy of its own. The totals come from the last block of
+# synth_stat.txt, the whole unit, and must add up to the cell count there.
+PNR_CELLS := $(BUILD)/pnr_cells
+
+pnr-cells:
+	$(call lmb_snapshot,$(PNR_CELLS)/src)
+	@failed=; for top in $(PNR_TOPS); do \
+	  $(MAKE) --no-print-directory pnr-cells-unit-$$top || failed="$$failed $$top"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr-cells: failed:$$failed"; exit 1; fi
+
+pnr-cells-unit-%:
+	$(call pnr_lint,$*,$(PNR_CELLS)/src)
+	rm -rf $(addsuffix /asap7/$*,$(addprefix $(PNR_CELLS)/,results reports logs objects))
+	$(GATE_TIME) $(ORFS) WORK_HOME=$(PNR_CELLS) LMB_TOP=$* LMB_SRC=$(PNR_CELLS)/src \
+	  VERILOG_DEFINES="$(addprefix -D,$(PNR_SIZES_$*))" $(PNR_CELLS)/results/asap7/$*/base/1_2_yosys.v
+	@awk '/^=== / { cells = 0; macros = 0; total = "" } \
+	  $$3 ~ /_ASAP7_75t_/ { cells += $$1 } $$3 ~ /^fake/ { macros += $$1 } $$3 == "cells" { total = $$1 } \
+	  END { if (total == "" || total != cells + macros) exit 1; \
+	    printf "$*: %d standard cells, %d macros at $(or $(PNR_SIZES_$*),full size)\n", cells, macros }' \
+	  $(PNR_CELLS)/reports/asap7/$*/base/synth_stat.txt || \
+	  { echo "pnr-cells: no cell count of $* in $(PNR_CELLS)/reports/asap7/$*/base/synth_stat.txt"; exit 1; }
 
 # Layout results of every unit in PNR_TOPS into doc/physical.rst
 pnr-table:
