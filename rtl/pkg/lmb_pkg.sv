@@ -95,6 +95,11 @@ package lmb_pkg;
   localparam int unsigned BEAT_DATA_W = 32;
   localparam int unsigned BEAT_ECC_W = 8;
   localparam int unsigned TCK_W = 12;  // timing limits in tCK
+`ifdef LMB_LAYOUT_CAPTURE_DEPTH
+  localparam int unsigned RD_CAPTURE_DEPTH = `LMB_LAYOUT_CAPTURE_DEPTH;
+`else
+  localparam int unsigned RD_CAPTURE_DEPTH = 64;  // RD commands awaiting data per sub-channel
+`endif
 `ifdef LMB_LAYOUT_INIT_ENTRIES
   localparam int unsigned INIT_ENTRIES = `LMB_LAYOUT_INIT_ENTRIES;
 `else

@@ -11,7 +11,7 @@ module lmb_rdret_capture
   import lmb_pkg::*;
 #(
     parameter logic [SC_W-1:0] SC = '0,
-    parameter int unsigned RD_DEPTH = 64
+    parameter int unsigned RD_DEPTH = RD_CAPTURE_DEPTH
 ) (
     input logic clk_i,
     input logic rst_ni,
