@@ -753,21 +753,29 @@ build always has the full sizes. Before its layout, a reduced unit is linted
 at its sizes with Verilator ``-Wall`` and slang, the same way ``make lint``
 does at full size, and a lint message fails the unit.
 
-================================ ===================================================
+================================ =============================================================
 Define                           Effect
-================================ ===================================================
+================================ =============================================================
 ``LMB_LAYOUT_SUBCHANNELS=1``     one sub-channel (``NUM_SC``)
 ``LMB_LAYOUT_BANK_GROUPS=2``     two bank groups, so 8 banks per rank (``NUM_BG``)
 ``LMB_LAYOUT_SLOTS=n``           n write slots and n entries per queue, 2n read tags
 ``LMB_LAYOUT_INIT_ENTRIES=8``    eight entries of the initialization table
 ``LMB_LAYOUT_WDATA_BITS=256``    256-bit entries in the write-data crossing
 ``LMB_LAYOUT_READ_LANES=2``      two read lanes in the packet decoder (``RREQ_LANES``)
-================================ ===================================================
+``LMB_LAYOUT_CAPTURE_DEPTH=32``  32 entries in the RD queue of a read capture (``RD_CAPTURE_DEPTH``)
+================================ =============================================================
 
-The cell counts at layout size below are those of the synthesized netlist
-(the flow's synthesis with the defines, ``synth_stat.txt``). Layout adds
-buffers, hold cells and tap cells to them. The three units whose sizes are new
-in this version have not been synthesized at those sizes yet.
+The cell counts at layout size below are the standard cells of the
+synthesized netlist, from the flow's own synthesis with the defines
+(``synth_stat.txt``). Layout adds buffers, hold cells and tap cells to them.
+``make pnr-cells`` gives these counts without a layout. It lints every unit of
+``PNR_TOPS`` at its layout size like ``make pnr``, runs the flow up to the
+Yosys netlist in ``build/pnr_cells``, and prints the standard cells and macros
+of the whole unit. A missing report, or one whose totals do not add up, fails
+the unit. The counts of ``lmb_rdret``, ``lmb_pktdec``, ``lmb_phyif`` and
+``lmb_cfg`` were measured with it, one unit at a time (for example ``make
+pnr-cells PNR_TOPS=lmb_rdret``). The other layout-size counts come from the
+synthesis step of earlier ``make pnr`` runs and were not measured again.
 
 .. list-table::
    :header-rows: 1
@@ -796,19 +804,19 @@ in this version have not been synthesized at those sizes yet.
    * - ``lmb_cfg``
      - 85,632
      - ``SUBCHANNELS=1``, ``SLOTS=16``, ``INIT_ENTRIES=8``
-     - 44,159
+     - 44,457
    * - ``lmb_rdret``
      - 158,658
-     - ``SUBCHANNELS=1``, ``SLOTS=16``
-     - not measured
+     - ``SUBCHANNELS=1``, ``SLOTS=8``, ``CAPTURE_DEPTH=32``
+     - 79,269
    * - ``lmb_pktdec``
      - 77,413
      - ``READ_LANES=2``
-     - not measured
+     - 67,620
    * - ``lmb_phyif``
      - 52,967
      - ``SUBCHANNELS=1``, ``INIT_ENTRIES=8``
-     - not measured
+     - 26,936
    * - ``lmb_wdata``
      - 32,051
      - none
@@ -842,7 +850,11 @@ on the changed RTL.
   reassembly, so it shrinks with the sub-channels. The reassembly named
   sub-channel 1 by constant. It now counts the sectors of every lane in a
   loop and arbitrates between two lanes only when there are two. Halving the
-  tags alone (``SLOTS=32``) had left 146,216 cells.
+  tags alone (``SLOTS=32``) had left 146,216 cells. The RD queue of the
+  capture had a fixed depth of 64. It now takes ``RD_CAPTURE_DEPTH`` from
+  ``lmb_pkg``, which ``LMB_LAYOUT_CAPTURE_DEPTH`` lowers. With column
+  commands at least two memory cycles apart, 32 entries still cover a read
+  latency of 64 memory cycles.
 - ``lmb_pktdec`` scales with the flit width and its read lanes. The lane
   count is now set by ``LMB_LAYOUT_READ_LANES``, and the two assertions of
   ``lmb_pktdec_rd`` that spelled out four lanes check that the valid lanes
@@ -852,15 +864,50 @@ on the changed RTL.
   bit of its four target bits. It now takes it from the index of the target,
   and a build with one sub-channel drops the targets of the other.
 
-Each reduced build lints clean with Verilator ``-Wall`` and slang. From the
-parts above we expect ``lmb_phyif`` near half its size, and ``lmb_rdret``
-still well above 40,000 cells, because its packer and the capture of the
-remaining sub-channel do not scale with any package size. The first layout
-run of each will give the real counts.
+Each reduced build lints clean with Verilator ``-Wall`` and slang.
+``lmb_phyif`` comes to 26,936 cells at layout size, about half its full size
+and well within the range of the small units. ``lmb_cfg`` stays a little
+above 40,000 cells. Its bank-group map registers are written out for three
+bank-group bits, and ``BANK_GROUPS`` is not available to it.
 
-``lmb_cfg`` stays a little above 40,000 cells, because its bank-group map
-registers are written out for three bank-group bits, so ``BANK_GROUPS`` is
-not available to it.
+``lmb_rdret`` and ``lmb_pktdec`` stay far above 40,000 cells. The table gives
+their parts at layout size, from the module counts of the same
+``synth_stat.txt``. Small modules are merged into their parent there, so the
+rest of ``lmb_rdret`` holds the tag-information, completion and freed-tag
+crossings, the scrub check, the ECC events and the tie cells of the RAM
+wrappers. The 32 register-file macros of the sector banks come on top of the
+standard cells.
+
+=============== ================================================= ======
+Unit            Part                                              Cells
+=============== ================================================= ======
+``lmb_rdret``   packer                                            26,152
+``lmb_rdret``   reassembly                                        12,416
+``lmb_rdret``   crossing of the read bursts                       12,259
+``lmb_rdret``   read capture, without its RD queue                11,133
+``lmb_rdret``   crossing of the forwarded sectors                  6,265
+``lmb_rdret``   RD queue of the capture, 32 entries                6,055
+``lmb_rdret``   rest                                               4,989
+``lmb_pktdec``  word aligner of the read class                    24,320
+``lmb_pktdec``  word aligner of the write class                   24,057
+``lmb_pktdec``  write decoder                                      9,376
+``lmb_pktdec``  group FIFO of the read decoder                     4,927
+``lmb_pktdec``  read decoder                                       4,880
+``lmb_pktdec``  event merge                                           60
+=============== ================================================= ======
+
+In ``lmb_rdret`` only the reassembly and the RD queue scale with a package
+size. At ``SLOTS=16`` and a 64-entry RD queue the unit had 90,231 cells. The
+shorter queue saved 8,437 of the difference, and half the tags only 2,474,
+because the write path of the eight sector banks is as wide at any tag
+count. The packer, the two data crossings and the capture are fixed in size.
+In ``lmb_pktdec`` two read lanes save about 10,000 cells against four. Each of
+its two word aligners keeps three flits and shows a window of eight words at
+any lane count, and the two hold 48,377 of its 67,620 cells.
+
+Neither unit has been laid out at these counts, which are above the 60,000
+cells that took 18 GB. A smaller top for each, such as the link-domain half
+of ``lmb_rdret`` (reassembly and packer, 38,568 cells), has not been tried.
 
 Every unit uses a core utilization of 40 % and a placement density of 0.55,
 unless it has its own ``CORE_UTILIZATION.<top>`` or ``PLACE_DENSITY.<top>``
