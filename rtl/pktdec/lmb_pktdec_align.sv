@@ -1,19 +1,19 @@
 // Word aligner of one class stream for the packet decoders
 //
-// We keep up to three flit payloads in a ring and show the next eight 8-byte
-// words of the class stream, from the word pointer onwards, as one window. The decoder
-// consumes zero to eight words per cycle, skips the rest of the current flit on a
-// fill word, or seeks to the marked head of the current flit after a fault.
+// We keep up to three flit payloads in a ring and show the next WIN_WORDS 8-byte
+// words of the class stream (eight at full size), from the word pointer onwards, as one
+// window. The decoder consumes up to a window of words per cycle, skips the rest of the
+// current flit on a fill word, or seeks to the marked head of the current flit after a fault.
 `include "lmb_assert.svh"
 
 module lmb_pktdec_align
   import lmb_pkg::*;
 #(
+    parameter int unsigned WIN_WORDS = 8,
     localparam int unsigned SLOTS = 3,
     localparam int unsigned WORD_W = 64,
-    localparam int unsigned WIN_WORDS = 8,
     localparam int unsigned PTR_W = 3,
-    localparam int unsigned AVAIL_W = 4,
+    localparam int unsigned AVAIL_W = $clog2(WIN_WORDS + 1),
     localparam int unsigned SLOT_COUNT_W = 2
 ) (
     input  logic                                     clk_i,

@@ -26,8 +26,11 @@ module lmb_pktdec_rd
 );
 
   localparam int unsigned WORD_W = 64;
-  localparam int unsigned WIN_WORDS = 8;
-  localparam int unsigned AVAIL_W = 4;
+  // Twice the lanes, eight words at full size. A group needs one word more than
+  // it has lanes, so a build with fewer lanes gets a shorter window and aligner.
+  localparam int unsigned WIN_WORDS = 2 * RREQ_LANES;
+  localparam int unsigned WIN_IDX_W = $clog2(WIN_WORDS);
+  localparam int unsigned AVAIL_W = $clog2(WIN_WORDS + 1);
   localparam int unsigned BYTE_POS_W = 6;
   localparam int unsigned POS_W = COUNT_W + 1;
   localparam int unsigned GROUP_DEPTH = 8;
@@ -129,7 +132,9 @@ module lmb_pktdec_rd
   logic flit_present;
   logic [HEAD_OFS_W-1:0] head_offset;
 
-  lmb_pktdec_align u_align (
+  lmb_pktdec_align #(
+      .WIN_WORDS(WIN_WORDS)
+  ) u_align (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .flit_valid_i  (flit_valid_i),
@@ -186,7 +191,7 @@ module lmb_pktdec_rd
     head_bad_d = head_bad_q;
     dest_ok_d = dest_ok_q;
     if (capture) begin
-      head_d = pkt_head_t'(window[capture_at[2:0]]);
+      head_d = pkt_head_t'(window[capture_at[WIN_IDX_W-1:0]]);
       head_fill_d = (head_d == '0);
       head_bad_d = (head_d.ptype != PKT_READ) || (head_d.mode == AMODE_RSVD) ||
           (head_d.length < LEN_W'(PKT_MIN_WORDS)) || (head_d.length > LEN_W'(PKT_MAX_WORDS));
