@@ -812,7 +812,7 @@ synthesis step of earlier ``make pnr`` runs and were not measured again.
    * - ``lmb_pktdec``
      - 77,413
      - ``READ_LANES=2``
-     - 67,620
+     - 58,014
    * - ``lmb_phyif``
      - 52,967
      - ``SUBCHANNELS=1``, ``INIT_ENTRIES=8``
@@ -858,7 +858,9 @@ on the changed RTL.
 - ``lmb_pktdec`` scales with the flit width and its read lanes. The lane
   count is now set by ``LMB_LAYOUT_READ_LANES``, and the two assertions of
   ``lmb_pktdec_rd`` that spelled out four lanes check that the valid lanes
-  fill from lane 0 up, for any count.
+  fill from lane 0 up, for any count. The window of the read aligner had
+  eight words at any lane count. It is now twice the lane count, eight words
+  at full size, because a group needs one word more than it has lanes.
 - ``lmb_phyif`` is almost all beat timelines of the two sub-channels (24,000
   cells each). The initialization sequencer took the sub-channel from a fixed
   bit of its four target bits. It now takes it from the index of the target,
@@ -888,11 +890,11 @@ Unit            Part                                              Cells
 ``lmb_rdret``   crossing of the forwarded sectors                  6,265
 ``lmb_rdret``   RD queue of the capture, 32 entries                6,055
 ``lmb_rdret``   rest                                               4,989
-``lmb_pktdec``  word aligner of the read class                    24,320
-``lmb_pktdec``  word aligner of the write class                   24,057
-``lmb_pktdec``  write decoder                                      9,376
+``lmb_pktdec``  word aligner of the write class                   24,534
+``lmb_pktdec``  word aligner of the read class                    15,119
+``lmb_pktdec``  write decoder                                      9,319
 ``lmb_pktdec``  group FIFO of the read decoder                     4,927
-``lmb_pktdec``  read decoder                                       4,880
+``lmb_pktdec``  read decoder                                       4,055
 ``lmb_pktdec``  event merge                                           60
 =============== ================================================= ======
 
@@ -901,13 +903,15 @@ size. At ``SLOTS=16`` and a 64-entry RD queue the unit had 90,231 cells. The
 shorter queue saved 8,437 of the difference, and half the tags only 2,474,
 because the write path of the eight sector banks is as wide at any tag
 count. The packer, the two data crossings and the capture are fixed in size.
-In ``lmb_pktdec`` two read lanes save about 10,000 cells against four. Each of
-its two word aligners keeps three flits and shows a window of eight words at
-any lane count, and the two hold 48,377 of its 67,620 cells.
+In ``lmb_pktdec`` two read lanes with the eight-word read window left 67,620
+cells, and the four-word window saved 9,606 more. The write class does not
+scale. Its aligner keeps three flits and shows eight words, one write-data
+entry of 512 bits, and with its decoder it holds 33,853 of the 58,014 cells.
 
-Neither unit has been laid out at these counts, which are above the 60,000
-cells that took 18 GB. A smaller top for each, such as the link-domain half
-of ``lmb_rdret`` (reassembly and packer, 38,568 cells), has not been tried.
+Neither unit has been laid out at these counts. ``lmb_rdret`` is above the
+60,000 cells that took 18 GB, and ``lmb_pktdec`` just below. A smaller top
+for each, such as the link-domain half of ``lmb_rdret`` (reassembly and
+packer, 38,568 cells), has not been tried.
 
 Every unit uses a core utilization of 40 % and a placement density of 0.55,
 unless it has its own ``CORE_UTILIZATION.<top>`` or ``PLACE_DENSITY.<top>``
