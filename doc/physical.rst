@@ -872,7 +872,7 @@ and well within the range of the small units. ``lmb_cfg`` stays a little
 above 40,000 cells. Its bank-group map registers are written out for three
 bank-group bits, and ``BANK_GROUPS`` is not available to it.
 
-``lmb_rdret`` and ``lmb_pktdec`` stay far above 40,000 cells. The table gives
+``lmb_rdret`` and ``lmb_pktdec`` stay well above 40,000 cells. The table gives
 their parts at layout size, from the module counts of the same
 ``synth_stat.txt``. Small modules are merged into their parent there, so the
 rest of ``lmb_rdret`` holds the tag-information, completion and freed-tag
