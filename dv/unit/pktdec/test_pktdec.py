@@ -6,6 +6,7 @@ import random
 from pathlib import Path
 
 import cocotb
+import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
@@ -14,7 +15,7 @@ from pktdec_model import (MODE_DELTA8, MODE_DELTA16, MODE_FULL, MODE_RSVD, PKT_R
                           frame, head_word)
 
 DEST = 0x5A
-LANES = 4
+LANES = int(os.environ.get("PKTDEC_LANES", "4"))
 REQ_W = 67
 CLK_PS = 1740
 CASES = Path(os.environ.get("PKTDEC_SEEDS",
@@ -220,7 +221,7 @@ async def test_reads_random(dut):
     await bench.drive("read", flits)
     await bench.wait_for(len(exp.reqs), 0, 0, 20000)
     check(bench, rd=exp)
-    assert any(n < 4 for _, n in bench.lane_log) and any(n == 4 for _, n in bench.lane_log)
+    assert any(n < LANES for _, n in bench.lane_log) and any(n == LANES for _, n in bench.lane_log)
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
@@ -574,3 +575,18 @@ def test_pktdec_link_drop():
     run_sim(name="unit_pktdec", toplevel="lmb_pktdec", test_module="test_pktdec",
             test_dir=Path(__file__).parent, filelists=["pktdec.f"],
             testcase=["test_link_down_in_data", "test_link_down_in_dropped_data"])
+
+
+# The two-lane build that make pnr lays out, with every test but the four-lane throughput.
+# A group of two DELTA8 messages is 10 bytes, so the next group starts at a byte the decoder
+# has no start position for, and read packets of that mode decode wrongly.
+@pytest.mark.xfail(strict=True, reason="two read lanes misdecode DELTA8 packets of three or more "
+                                        "messages")
+def test_pktdec_two_lanes():
+    from lmb_runner import run_sim
+    run_sim(name="unit_pktdec_two_lanes", toplevel="lmb_pktdec", test_module="test_pktdec",
+            test_dir=Path(__file__).parent, filelists=["pktdec.f"],
+            defines={"LMB_LAYOUT_READ_LANES": "2"}, extra_env={"PKTDEC_LANES": "2"},
+            testcase=["test_reads_random", "test_writes_random", "test_both_classes",
+                      "test_read_faults", "test_write_faults", "test_latency", "test_link_down",
+                      "test_link_down_in_data", "test_link_down_in_dropped_data"])
