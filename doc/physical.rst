@@ -908,6 +908,17 @@ cells, and the four-word window saved 9,606 more. The write class does not
 scale. Its aligner keeps three flits and shows eight words, one write-data
 entry of 512 bits, and with its decoder it holds 33,853 of the 58,014 cells.
 
+The two-lane build of ``lmb_pktdec`` does not decode every read packet.
+``test_pktdec_two_lanes`` runs the unit tests on it, all but the four-lane
+throughput test, and four of them fail, so it is marked as an expected
+failure. A group of two DELTA8 messages is 10 bytes long, so the next group
+starts inside a half word, and the decoder can start a group only at a whole
+or half word. DELTA8 packets of three or more messages are therefore decoded
+wrongly. In a separate run with FULL and DELTA16 packets only, every request
+came out right. The failures were the same with the eight-word window, so
+they come from the lane count. The layout netlist has the size of the
+decoder, but not its function for DELTA8.
+
 Neither unit has been laid out at these counts. ``lmb_rdret`` is above the
 60,000 cells that took 18 GB, and ``lmb_pktdec`` just below. A smaller top
 for each, such as the link-domain half of ``lmb_rdret`` (reassembly and
