@@ -289,7 +289,11 @@ slack below is somewhat pessimistic against a speed mapping.
 
 The figures below are those of ``make synth`` (``SYNTH_TOPS`` at its
 default, ``lmb_top``) on a copy of ``rtl/`` taken at 2026-12-21 17:34:02 UTC,
-which holds the sources of this version. Yosys took 105 minutes and peaked at
+which holds the logic of this version. Two later changes turned the depth of
+the read capture's RD queue and the width of the read aligner's window into
+package sizes, for the layout builds. At full size they keep the values of
+the copy (64 entries and eight words), as read in the change, so the design
+that the copy elaborates is the same. Yosys took 105 minutes and peaked at
 5.7 GB, and the timing script 28 minutes more, of which 1,319 s were the
 electrical repair, on a machine shared with other builds. Every clock is met
 at both corners, and no endpoint has negative setup or hold slack. Cells are
