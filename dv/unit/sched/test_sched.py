@@ -8,7 +8,7 @@ from pathlib import Path
 
 import cocotb
 import pytest
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, ReadOnly
 
 import lmb_layout as L
 from lmb_runner import ROOT, read_filelist, run_sim
@@ -823,6 +823,156 @@ async def test_chain_streams(dut):
            f"writes {write_share:.3f} (floor {write_floor:.3f})")
     assert read_share >= read_floor, f"read stream {read_share:.3f}, floor {read_floor:.3f}"
     assert write_share >= write_floor, f"write stream {write_share:.3f}, floor {write_floor:.3f}"
+
+
+OFFER_FIELDS = {"PREAB": "pre_ab", "REFAB": "ref_ab", "SRE": "sre", "SRX": "srx", "MRW": "mrw",
+                "MPC": "mpc", "PDE": "pde", "PDX": "pdx", "PRESB": "pre_sb", "REFSB": "ref_sb"}
+
+
+class OfferWatch:
+    """Maintenance offers of sub-channel 0 against a timing model of its own, which counts
+    the commands on cmd_o up to the cycle before, as timing_ok_i does. It checks the grant
+    bound of the scheduler document and records every grant that takes the only slot in
+    which the next burst of a partly issued read is permitted."""
+
+    def __init__(self, b, maint):
+        self.b, self.maint = b, maint
+        self.model = TimingModel(b.limits, b.mode_2x)
+        self.started = False
+        self.pending = {}  # cycle -> (permissions, partly issued reads, commands on cmd_o)
+        self.offers = {}  # cycle -> maint_o of sub-channel 0
+        self.span = None  # (offer key, first cycle of its permitted span)
+        self.grants = []  # (cycle, slot, command name, rank)
+        self.waits = []  # (grant cycle, read)
+        b.hooks.append(self.step)
+
+    async def sample(self):
+        """maint_o once the inputs driven at the falling edge have settled. Its ok bits and
+        chosen rank follow timing_ok_i, which the timing model drives at that edge."""
+        width = L.width(L.MAINT_REQ)
+        while True:
+            await FallingEdge(self.b.dut.clk_i)
+            await ReadOnly()
+            self.offers[self.b.cycle] = L.unpack(L.MAINT_REQ, self.maint.value.to_unsigned()
+                                                 & ((1 << width) - 1))
+
+    def offer_ok(self, ok, offer):
+        field = OFFER_FIELDS[offer["name"]]
+        bit = offer["rank"] * 4 + offer["ba"] if field in ("pre_sb", "ref_sb") else offer["rank"]
+        return [ok[slot][field] >> bit & 1 for slot in range(2)]
+
+    def step(self, b):
+        cycle = b.cycle
+        if not self.started:
+            self.started = True
+            for setup_cycle, slot, c in b.setup_log[0]:
+                self.model.command(tck_of(setup_cycle, slot), c)
+        log = [(slot, c) for c_cycle, slot, c in b.cmd_log[0] if c_cycle == cycle]
+        ok = [L.unpack(L.TIMING_OK, self.model.ok(4 * (cycle + 1) + 2 * slot)) for slot in range(2)]
+        partly = []
+        for read in b.reads[0].values():
+            if read.issue_cycles and read.left:
+                bank = bank_index(read.rank, read.bg, read.ba)
+                partly.append((read, [ok[slot]["rd"] >> bank & 1 for slot in range(2)]))
+        self.pending[cycle] = (ok, partly, log)
+        for slot, c in log:
+            self.model.command(tck_of(cycle, slot), c)
+
+        # The offer of the cycle before, and its grant, seen as its command on cmd_o now
+        before = cycle - 1
+        if before not in self.pending or before not in self.offers:
+            return
+        ok, partly, before_log = self.pending.pop(before)
+        raw = self.offers.pop(before)
+        offer = None
+        if raw["valid"]:
+            offer = {"name": L.CMD_NAMES[raw["cmd"]["cmd"]], "rank": raw["cmd"]["rank"],
+                     "ba": raw["cmd"]["ba"]}
+            offer["ok"] = self.offer_ok(ok, offer)
+        granted = [(slot, c) for slot, c in log if offer is not None and c["name"] == offer["name"]
+                   and c["rank"] == offer["rank"] and c["ba"] == offer["ba"]]
+        if granted:
+            slot, c = granted[0]
+            self.grants.append((before, slot, c["name"], c["rank"]))
+            columns = [x for _, x in log + before_log if x["name"] in ("RD", "WR")]
+            if slot == 1 and not columns:
+                for read, perm in partly:
+                    free = (read.rank != c["rank"] and not raw["rank_hold"] >> read.rank & 1
+                            and not raw["bank_hold"] >> (4 * read.rank + read.ba) & 1)
+                    if free and perm == [0, 1]:
+                        self.waits.append((before, read))
+        self.bound(before, offer, bool(granted), before_log)
+
+    def bound(self, cycle, offer, granted, log):
+        """An offer permitted from cycle t on is granted in t + 1, or in t + 2 when its rank
+        has a command on cmd_o in t + 1. PDX and SRX need no yield and go in t, or in t + 1
+        behind a command of the rank."""
+        permitted = offer is not None and any(offer["ok"])
+        key = (offer["name"], offer["rank"], offer["ba"]) if permitted else None
+        if key is None or granted:
+            self.span = None
+            return
+        if self.span is None or self.span[0] != key:
+            self.span = (key, cycle)
+        late = cycle - self.span[1] - (0 if offer["name"] in ("PDX", "SRX") else 1)
+        busy = any(c["rank"] == offer["rank"] for _, c in log)
+        assert late < 0 or (late == 0 and busy), \
+            f"{offer['name']} of rank {offer['rank']} permitted from cycle {self.span[1]} " \
+            f"and not granted in cycle {cycle}"
+
+
+@cocotb.test()
+async def test_column_waits_for_offer(dut):
+    """A maintenance offer granted in the only slot in which the next burst of a partly
+    issued 256-byte read is permitted, so that no column issues beside it.
+
+    The grant needs the yield of the cycle before, so the offer was permitted then. It is
+    permitted only in slot 1 of the grant cycle when a command of its rank, decided before
+    the yield, moves it by 7 to 10 tCK. A rank hold rises a cycle before its offer shows,
+    so that command can only go to another bank index beside a same-bank refresh, and of
+    those only a PRE delays the offer, a PREsb by T_PPD. At the reset T_PPD of 2 the grant
+    never takes slot 1, so the test raises T_PPD to 10: a PRE of rank 1 in slot 0 then
+    moves the PREsb to slot 1 of the cycle after next. 256-byte row hits to the eight bank
+    groups of rank 0 run as burst chains and picks, and 64-byte row misses to every bank
+    index of rank 1 keep PREs coming. Every grant must meet the bound of the scheduler
+    document, at least one must take the only slot of a waiting burst, and that read's four
+    bursts must all issue, in order."""
+    limits = dict(TIMING_DEFAULTS, t_ppd=10)
+    b = bench(dut, seed=SEEDS["column_offer"], page="open", t_refi=1200, postpone=1, pullin=1,
+              mode_2x=True, same_bank=True, limits=limits)
+    rng = b.rng
+    for i in range(2500):
+        bg = i % 8
+        b.rd_todo[0].append(Read(0, 0, bg, 1, 0x1234 + bg, rng.randrange(16), 0, 7))
+        for j in range(4):
+            b.rd_todo[0].append(Read(0, 1, rng.randrange(8), rng.randrange(4),
+                                     0x100 * (1 + (4 * i + j) % 5), rng.randrange(16),
+                                     2 * rng.randrange(4), 1))
+    watch = OfferWatch(b, dut.maint_o)
+    await b.start()
+    cocotb.start_soon(watch.sample())
+    await b.cycles(16000)
+    assert len(b.rd_todo[0]) > 0, "the reads ran out before the end of the window"
+    for sc in range(2):
+        b.rd_todo[sc].clear()
+    await b.run_until_done(6000)
+
+    slot1 = sum(1 for _, slot, _, _ in watch.grants if slot == 1)
+    report("offer granted in the only slot of a waiting burst",
+           f"{len(watch.grants)} grants, {slot1} in slot 1, {len(watch.waits)} of them in the "
+           f"only slot of the next burst of a partly issued read")
+    assert watch.waits, "no grant took the only slot of a waiting burst"
+    for grant, read in watch.waits:
+        assert read.done_cycle is not None, f"read of tag {read.tag} never finished"
+        issued = [(cycle, slot, c) for cycle, slot, c in b.cmd_log[0]
+                  if c["name"] == "RD" and c["tag"] == read.tag
+                  and read.push_cycle <= cycle <= read.done_cycle]
+        sectors = [c["sect"] for _, _, c in issued]
+        assert sectors == [0, 2, 4, 6], f"bursts of tag {read.tag} after the grant in cycle " \
+            f"{grant}: sectors {sectors}"
+        assert all(c["bc8"] == 0 for _, _, c in issued)
+        assert any(cycle > grant + 1 for cycle, _, _ in issued), \
+            f"no burst of tag {read.tag} after the grant in cycle {grant}"
 
 
 async def random_mix(dut, seed, page, limits=None):
