@@ -15,6 +15,8 @@ SECONDS = [
     ("dv/unit/refresh/test_refresh.py::test_refresh[modes]", 96),
     ("dv/unit/sched/test_sched.py::test_sched_model_timing[test_read_bandwidth_admission_rate]", 94),
     ("dv/unit/sched/test_sched.py::test_sched_model_timing[test_read_bandwidth]", 90),
+    ("dv/unit/sched/test_sched.py::test_sched_rtl_timing[test_column_waits_for_offer]", 91),
+    ("dv/unit/sched/test_sched.py::test_sched_model_timing[test_column_waits_for_offer]", 90),
     ("dv/unit/refresh/test_refresh.py::test_refresh[refresh]", 82),
     ("dv/top/test_stress.py::test_stress[202]", 82),
     ("dv/top/test_scrub.py::test_scrub[scrub_uncorrectable-39]", 78),
