@@ -202,6 +202,9 @@ run by hand with its node id and ``LMB_REGRESS=1``, for example::
 
     LMB_REGRESS=1 python3 -m pytest "dv/top/test_stress.py::test_stress[205]" -p no:cacheprovider
 
+Bounds of a test
+~~~~~~~~~~~~~~~~
+
 Every cocotb test of a unit testbench has a bound in simulated time, which
 ``dv/common/lmb_budget.py`` lists per test module (and for a few long tests on
 their own) and sets as the test's cocotb timeout (a shorter timeout of the
@@ -212,6 +215,35 @@ slows down so far that a test runs past its bound fails that test with
 ``SimTimeoutError``. The bound is a cycle count and so does not depend on how
 fast or busy the machine is. ``run_sim`` loads that module ahead of the test
 module, so that the bounds are set before cocotb collects the tests.
+
+Every simulation that ``run_sim`` starts for a pytest test, of a unit or of
+the top level, is also held to a bound in CPU time. It stops a hung
+top-level test whose own cycle watchdog does not fire, and any simulation
+that runs away. The bound is five times the longest CPU seconds that
+``dv/common/lmb_run_times.py`` gives for any test of the same file, and at
+least 300 s. A test without a row of its own, such as a regression seed,
+thus gets the bound of the longest test of its file, and a file without rows
+gets 300 s. The CPU time of a run grows far less than its wall time on a
+loaded or two-core machine, and the factor leaves room for that, so only a
+simulation that would not end reaches the bound. ``run_sim`` sets it as the
+``RLIMIT_CPU`` of the simulator process, which gets ``SIGXCPU`` at the bound
+and ``SIGKILL`` ten seconds later. A simulator stopped this way fails its
+test with ``CpuBoundExceeded``, whose message gives the bound and what it
+was derived from, and ``dv/conftest.py`` fails such a test even where it is
+marked as an expected failure. The model build has no such bound.
+
+================== ======= ==================================================
+Variable           Default Effect
+================== ======= ==================================================
+``LMB_CPU_FACTOR`` 5       multiple of the longest CPU seconds of the file,
+                           and 0 turns the bound off (a run with waveforms)
+``LMB_CPU_FLOOR``  300     least CPU seconds of the bound
+================== ======= ==================================================
+
+A lower CPU limit that the caller has set on pytest itself, as the
+planted-fault runs do, takes the place of the bound, and ``run_sim`` names it
+when it stops a simulation. A simulation outside pytest, such as that of ``make
+gls``, has no CPU bound from ``run_sim``.
 
 Build time
 ~~~~~~~~~~
@@ -434,6 +466,9 @@ times as long (``--wall-factor``) only ends a stuck run, because beside
 ``make test`` the wall time of a run can be several times its CPU time. The
 end of either limit is reported as ``timeout``, a failure, and never as a
 kill, although the simulator stopped by ``SIGXCPU`` fails the test like one.
+The copies run with ``LMB_CPU_FACTOR=0``, so that the CPU bound of
+``run_sim`` (Bounds of a test) stays off and the row's own limit alone
+decides.
 Each process of the lint and the model build may take an hour of CPU time,
 with four hours of wall time as the backstop, because a build time does not
 scale with the test. A row that names a proof file in its proof column is

@@ -139,11 +139,20 @@ def pytest_runtest_call(item):
     item.lmb_cpu = cpu_seconds() - start
 
 
-@pytest.hookimpl(hookwrapper=True)
+# Outermost, so that it sees the report after the xfail plugin has made it
+@pytest.hookimpl(hookwrapper=True, tryfirst=True)
 def pytest_runtest_makereport(item, call):
     outcome = yield
+    report = outcome.get_result()
     if call.when == "call":
-        outcome.get_result().lmb_cpu = getattr(item, "lmb_cpu", 0.0)
+        report.lmb_cpu = getattr(item, "lmb_cpu", 0.0)
+
+    # A simulation stopped at its CPU bound (lmb_runner) proves nothing about the design, so
+    # it fails an expected failure too
+    stopped = call.excinfo is not None and call.excinfo.typename == "CpuBoundExceeded"
+    if stopped and hasattr(report, "wasxfail"):
+        del report.wasxfail
+        report.outcome = "failed"
 
 
 def pytest_runtest_logreport(report):

@@ -36,8 +36,9 @@ POLL = 5
 # the wall time of a build can be several times its CPU time
 BUILD_CPU = 3600
 BUILD_WALL = 14400
-# The simulator of a run was stopped at its CPU bound (SIGXCPU)
-CPU_STOP = re.compile(r"(return code:|Simulation failed:) -24\b")
+# The simulator of a run was stopped at its CPU bound (lmb_runner reports it, and cocotb alone
+# reports the SIGXCPU exit)
+CPU_STOP = re.compile(r"stopped at its CPU bound|(return code:|Simulation failed:) -24\b")
 LONG = 300
 COPY_IGNORE = shutil.ignore_patterns(".git", "build", "sim_build", "__pycache__", ".venv")
 
@@ -341,9 +342,10 @@ def run_counted(command, cwd, env, log_path, limit, cpu_limit=None):
 def test_env(tree, build_only=False):
     """Environment of a run in a copy. A copy keeps LMB_COVERAGE as it is set, so that under
     make ci it is built with the flags of make test and the compiler cache holds most of its
-    objects, and its data stays in the copy."""
+    objects, and its data stays in the copy. The runner's own CPU bound is off, so that the
+    row's CPU limit, which every process of the run inherits, alone decides a timeout."""
     env = dict(os.environ, LMB_ROOT=str(tree), LMB_BUILD=str(tree / "build"), COCOTB_MAX_FAILURES="1",
-               LMB_COVERAGE_DATA=str(tree / "build" / "coverage" / "data"))
+               LMB_COVERAGE_DATA=str(tree / "build" / "coverage" / "data"), LMB_CPU_FACTOR="0")
     env.setdefault("CCACHE_DIR", str(BUILD / "ccache"))
     env.pop("LMB_BUILD_ONLY", None)
     env.pop("LMB_RESULTS", None)

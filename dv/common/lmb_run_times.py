@@ -1,4 +1,5 @@
-"""Expected run seconds of the tests, which order make test and bound the planted-fault runs."""
+"""Expected run seconds of the tests, which order make test and bound the simulations of every
+test and of the planted-fault runs."""
 
 # CPU seconds of the tests, from the outcome files of a make ci on two cores: every test
 # that took 20 s or more, then the median of each test file for the rest. The first row
@@ -102,3 +103,12 @@ def expected_seconds(nodeid):
         if nodeid.startswith(prefix) and nodeid[len(prefix):len(prefix) + 1] in ("", "/", ":", "[", "-"):
             return seconds
     return DEFAULT_SECONDS if nodeid.startswith(("dv/top/", "dv/unit/")) else 1
+
+
+def longest_seconds(nodeid):
+    """Most seconds of any row of the node's test file, or the node's own expected seconds
+    when the file has no row. A node without a row of its own, such as a regression seed,
+    may run as long as the longest node of its file."""
+    path = nodeid.split("::")[0]
+    rows = [seconds for prefix, seconds in SECONDS if prefix.split("::")[0] == path]
+    return max(rows, default=expected_seconds(nodeid))

@@ -1,16 +1,20 @@
 """Build and run one cocotb testbench on Verilator."""
 
+import contextlib
 import fcntl
 import os
 import re
 import resource
 import shutil
+import signal
+import subprocess
 import sys
 import time
 from pathlib import Path
 
 from cocotb_tools import runner as cocotb_runner
 from cocotb_tools.runner import get_results
+from lmb_run_times import longest_seconds
 
 ROOT = Path(__file__).resolve().parents[2]
 BUILD = Path(os.environ.get("LMB_BUILD", ROOT / "build"))
@@ -54,13 +58,100 @@ READ_SIGNALS = {
 }
 PUBLIC_ALL = bool(os.environ.get("LMB_PUBLIC_ALL"))
 
+# Each simulation of a pytest node may take LMB_CPU_FACTOR times the longest CPU seconds that
+# dv/common/lmb_run_times.py gives for the node's test file, and at least LMB_CPU_FLOOR
+# seconds. The factor leaves room for a loaded or small machine, where the CPU time of a run
+# grows too, so the bound only stops a hung or runaway simulation. LMB_CPU_FACTOR=0 turns it
+# off. A CPU limit that the caller has already set on pytest, as the planted-fault runs do,
+# takes its place if it is lower. A simulation outside pytest (make gls) has no bound here.
+CPU_FACTOR = float(os.environ.get("LMB_CPU_FACTOR", "5"))
+CPU_FLOOR = float(os.environ.get("LMB_CPU_FLOOR", "300"))
+# Seconds between SIGXCPU and SIGKILL, for a simulator that does not die of the first
+CPU_GRACE = 10
+
+
+class CpuBoundExceeded(RuntimeError):
+    """A simulation reached its CPU bound. dv/conftest.py fails the test even where it is an
+    expected failure."""
+
+
+class CpuBound:
+    """CPU seconds that each simulation process may take, and where the figure comes from.
+    own is False for a limit the process inherits, which needs no setting."""
+
+    def __init__(self, seconds, origin, own=True):
+        self.seconds, self.origin, self.own = seconds, origin, own
+
+    def __str__(self):
+        return f"{self.seconds} s ({self.origin})"
+
+
+def current_node():
+    return os.environ.get("PYTEST_CURRENT_TEST", "").rsplit(" (", 1)[0] or None
+
+
+def cpu_bound(node=None):
+    """Bound of the simulations of a pytest node, by default the one that is running, or None."""
+    node = node or current_node()
+    bound = None
+    if node and CPU_FACTOR > 0:
+        seconds = longest_seconds(node)
+        bound = CpuBound(int(max(CPU_FLOOR, CPU_FACTOR * seconds)),
+                         f"LMB_CPU_FACTOR {CPU_FACTOR:g} times {seconds} s of {node.split('::')[0]} "
+                         f"in dv/common/lmb_run_times.py, at least LMB_CPU_FLOOR {CPU_FLOOR:g} s")
+    inherited, _ = resource.getrlimit(resource.RLIMIT_CPU)
+    if inherited != resource.RLIM_INFINITY and (bound is None or inherited <= bound.seconds):
+        bound = CpuBound(inherited, "the CPU limit of the pytest process", own=False)
+    return bound
+
+
+def run_bounded(command, cwd, env, stdout, bound):
+    """Run one simulator command with its CPU time held to the bound. Raises CpuBoundExceeded
+    when the limit stopped it, and RuntimeError on any other failure, as cocotb does."""
+    start = cpu_seconds()
+    stderr = None if stdout is None else subprocess.STDOUT
+    with subprocess.Popen(command, cwd=cwd, env=env, stdout=stdout, stderr=stderr) as process:
+        try:
+            # The limit is set from here rather than in the child before exec, because the
+            # pytest-xdist worker runs threads, and the simulator's first microseconds count
+            # against it all the same
+            if bound.own:
+                _, hard = resource.getrlimit(resource.RLIMIT_CPU)
+                ceiling = bound.seconds + CPU_GRACE
+                if hard != resource.RLIM_INFINITY:
+                    ceiling = min(ceiling, hard)
+                with contextlib.suppress(ProcessLookupError):
+                    resource.prlimit(process.pid, resource.RLIMIT_CPU, (min(bound.seconds, ceiling), ceiling))
+            code = process.wait()
+        except BaseException:
+            process.kill()
+            raise
+    used = cpu_seconds() - start
+    if code == -signal.SIGXCPU or (code == -signal.SIGKILL and used >= bound.seconds):
+        raise CpuBoundExceeded(f"the simulator was stopped at its CPU bound of {bound} after "
+                               f"{used:.0f} CPU s (exit {code})")
+    if code != 0:
+        raise RuntimeError(f"Command failed with return code: {code}")
+
 
 class Verilator(cocotb_runner.Verilator):
+    # Set by run_sim for the simulation, and None for the build
+    cpu_bound = None
+
     def _build_command(self):
         commands = super()._build_command()
         if not PUBLIC_ALL:
             commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
         return commands
+
+    def _execute_cmds(self, cmds, cwd, stdout=None):
+        if self.cpu_bound is None:
+            return super()._execute_cmds(cmds, cwd, stdout)
+        for cmd in cmds:
+            self.log.info("Running command %s in directory %s with a CPU bound of %s",
+                          " ".join(str(arg) for arg in cmd), cwd, self.cpu_bound)
+            run_bounded(cmd, cwd, self.env, stdout, self.cpu_bound)
+        return None
 
 
 def public_control(toplevel):
@@ -200,6 +291,7 @@ def run_sim(name, toplevel, test_module, test_dir, sources=(), filelists=(),
         COVERAGE_DATA.mkdir(parents=True, exist_ok=True)
         data = COVERAGE_DATA / f"{node_name() or 'run'}_{name.replace('/', '.')}_{tag[:60]}_{os.getpid()}.dat"
         plusargs.append(f"+verilator+coverage+file+{data}")
+    runner.cpu_bound = cpu_bound()
     try:
         # lmb_budget goes first, so that it bounds the tests before cocotb collects them
         results = runner.test(test_module=["lmb_budget", test_module], hdl_toplevel=toplevel,
@@ -207,6 +299,8 @@ def run_sim(name, toplevel, test_module, test_dir, sources=(), filelists=(),
                               test_dir=test_dir, build_dir=build_dir, seed=seed,
                               testcase=testcase, extra_env=env, waves=waves, log_file=part,
                               plusargs=plusargs, results_xml=str(build_dir / f"results_{tag}_{os.getpid()}.xml"))
+    except CpuBoundExceeded as stop:
+        raise CpuBoundExceeded(f"{name}: {stop}") from None
     finally:
         LOGS.mkdir(parents=True, exist_ok=True)
         keep_log(part, node_log())

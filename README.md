@@ -159,6 +159,11 @@ seconds of its model builds and of its test runs, each outcome file in
 `build/logs/results` holds a test's wall and CPU seconds, and `make ci` prints
 the wall and CPU seconds of every check and of the whole run.
 
+Each simulation of a test is held to a CPU bound taken from the run-time
+table `dv/common/lmb_run_times.py`, far above what the test needs, and a
+simulation stopped there fails its test with a message that names the bound
+(doc/flow.rst, Bounds of a test).
+
 ### CI time
 
 The `.ci/run` of this version ran on 21 December 2026 on a clean clone with
@@ -227,7 +232,7 @@ built or a weakness that was found, with its reason.
 | Upstream link has no margin at the read figure | In the random-read bandwidth run the upstream link was busy in 100.0% of its cycles. The read target is met, but a higher read rate could not be returned. |
 | CI time on an idle machine not measured | The `.ci/run` of 21 December 2026 on two cores of a shared machine took 5,680 s and 11,107 CPU s (Running, CI time), but its five eqy proofs stopped at once on a fault of the planted-fault tool (fixed since), so it failed. The proofs (1,819 CPU s, run alone afterwards) and the function split of the model builds came after it, so the two-core figure of this version (5,800 to 6,000 s) and the eight-core one (1,300 to 1,600 s) are estimates from CPU seconds. A `.ci/run` of this version's RTL on eight cores, shared with a whole-design synthesis, a layout and a second CI run (load 15 to 30), took 3,013 s and 13,212 CPU s (`make test` 3,008 s with model builds of 2,042 s, `make mutants-ci` 2,998 s: 24 killed, 5 equivalent, M009 waived), so no eight-core figure on an idle machine exists. The `.ci/run` of the landed version on eight cores, shared with the timing run of a whole-design synthesis and a layout, passed every check in 2,035 s and 11,991 CPU s (`make test` 2,031 s, `make mutants-ci` 1,987 s). |
 | Testbenches see only listed internal signals | Every model is built with only its ports public, because a public writable signal made Verilator evaluate all logic that reads it on every call of the model. A testbench that reads a signal below its top module fails to find it unless the signal is listed in `READ_SIGNALS` of `dv/common/lmb_runner.py`, and `LMB_PUBLIC_ALL=1` builds with every signal public for probing by hand. |
-| Top-level tests bounded by their own watchdogs only | `dv/common/lmb_budget.py` gives simulated-time bounds to the unit tests only, and `make test` sets no CPU bound, so a hung top-level test is stopped only by its own cycle watchdog. |
+| Top-level tests have no simulated-time bound | `dv/common/lmb_budget.py` bounds the unit tests only. A hung top-level test is stopped by its own cycle watchdog, or else by the CPU bound of its simulation (doc/flow.rst, Bounds of a test), which for `test_scrub` is 1,265 CPU s, so a hang there costs about 20 minutes of one core before the test fails. |
 | Gate-level and model targets bounded by wall time | `make gls`, `make gate-rtl` and `make xcheck` stop after `GATE_TIMEOUT` (3,600 s) of wall time and `make model` after 300 s, so on a loaded machine a run that would pass can fail. Such a stop is a failure, never a pass. |
 | Two planted-fault runs in one tree collide | `make mutants` beside `make ci` in the same tree would share the copies in `build/mutants/slot<n>` and `build/eqy`, which have fixed names and no lock. |
 | Stress seeds only in regress | CI runs seeds 201 and 202 of `test_stress` while `make regress` runs the rest. Traffic now reaches a rank while it is retired or returned to service. |
