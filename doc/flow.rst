@@ -454,6 +454,15 @@ the unit's own file list (or, for a unit without one, every list that holds
 the file) to see that the copy still builds, the test's model is built on its
 own, and the test runs with ``--runxfail``.
 
+The copies and the proofs have fixed folders, ``build/mutants/slot<n>`` and
+``build/eqy/<row>``, so two runs in one tree would overwrite each other's
+copies. ``scripts/mutants.py run`` therefore holds an exclusive lock on
+``build/mutants.lock`` for the whole run, and a second run in the same tree,
+such as ``make mutants`` beside ``make ci``, fails at once with a message
+that names the process holding it. These folders are always under the
+tree's own ``build/``, whatever ``BUILD`` is set to, and runs in two trees
+never meet.
+
 A hung or slowed simulation is ended by the testbench, through its own
 watchdog or the simulated-time bound of every unit test, so the result of a
 row never depends on the speed of the machine. A CPU-time limit backs this

@@ -4,6 +4,7 @@
 import argparse
 import contextlib
 import csv
+import fcntl
 import glob
 import os
 import random
@@ -674,7 +675,34 @@ def accepted(row, outcome):
     return outcome in PASSING or (outcome == "survived" and bool(row["waiver"].strip()))
 
 
+@contextlib.contextmanager
+def tree_lock():
+    """Hold the run lock of this tree's build folder for the whole run. The copies in
+    build/mutants/slot<n> and the proofs in build/eqy have fixed names, so a second run in
+    the same tree would overwrite the first one's copies. It fails at once instead of
+    waiting, which beside make ci could take hours."""
+    BUILD.mkdir(parents=True, exist_ok=True)
+    path = BUILD / "mutants.lock"
+    with open(path, "a+") as lock:
+        try:
+            fcntl.flock(lock, fcntl.LOCK_EX | fcntl.LOCK_NB)
+        except BlockingIOError:
+            lock.seek(0)
+            holder = lock.read().strip() or "another process"
+            sys.exit(f"mutants: FAILED, another planted-fault run ({holder}) holds {path}. Two runs in "
+                     f"one tree would share the copies in {BUILD / 'mutants'} and {BUILD / 'eqy'}.")
+        lock.truncate(0)
+        lock.write(f"process {os.getpid()}\n")
+        lock.flush()
+        yield
+
+
 def run(args):
+    with tree_lock():
+        return run_locked(args)
+
+
+def run_locked(args):
     rows = read_table()
     waived = [row for row in rows if row["waiver"].strip()]
     if len(waived) > MAX_WAIVED:

@@ -162,7 +162,8 @@ the wall and CPU seconds of every check and of the whole run.
 Each simulation of a test is held to a CPU bound taken from the run-time
 table `dv/common/lmb_run_times.py`, far above what the test needs, and a
 simulation stopped there fails its test with a message that names the bound
-(doc/flow.rst, Bounds of a test).
+(doc/flow.rst, Bounds of a test). A planted-fault run holds a lock in
+`build/`, so a second one in the same tree fails at once.
 
 ### CI time
 
@@ -234,7 +235,6 @@ built or a weakness that was found, with its reason.
 | Testbenches see only listed internal signals | Every model is built with only its ports public, because a public writable signal made Verilator evaluate all logic that reads it on every call of the model. A testbench that reads a signal below its top module fails to find it unless the signal is listed in `READ_SIGNALS` of `dv/common/lmb_runner.py`, and `LMB_PUBLIC_ALL=1` builds with every signal public for probing by hand. |
 | Top-level tests have no simulated-time bound | `dv/common/lmb_budget.py` bounds the unit tests only. A hung top-level test is stopped by its own cycle watchdog, or else by the CPU bound of its simulation (doc/flow.rst, Bounds of a test), which for `test_scrub` is 1,265 CPU s, so a hang there costs about 20 minutes of one core before the test fails. |
 | Gate-level and model targets bounded by wall time | `make gls`, `make gate-rtl` and `make xcheck` stop after `GATE_TIMEOUT` (3,600 s) of wall time and `make model` after 300 s, so on a loaded machine a run that would pass can fail. Such a stop is a failure, never a pass. |
-| Two planted-fault runs in one tree collide | `make mutants` beside `make ci` in the same tree would share the copies in `build/mutants/slot<n>` and `build/eqy`, which have fixed names and no lock. |
 | Stress seeds only in regress | CI runs seeds 201 and 202 of `test_stress` while `make regress` runs the rest. Traffic now reaches a rank while it is retired or returned to service. |
 | ECC event counts are exact only up to 4,095 pending events | The memory side keeps two 12-bit pending counters; the logged address is that of the latest event of each kind. |
 | Link proofs are bounded | The replay-buffer properties hold to depths 16 to 30 (`make formal`); a full buffer and sequence wrap are reached only in simulation. |
