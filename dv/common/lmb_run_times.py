@@ -4,7 +4,10 @@
 # that took 20 s or more, then the median of each test file for the rest. The first row
 # whose node id prefix matches counts. Under --dist load with --maxschedchunk 1 the longest
 # tests start first and the short ones fill in at the end. The planted-fault runs take a
-# test's row as its run time until make test has measured it.
+# test's row as its run time until make test has measured it. The three open-page cases of
+# test_scrub were timed in a run of the whole file on eight cores, and are scaled by the ratio
+# of scrub_walk, scrub_correct, scrub_uncorrectable and scrub_pending_write to their rows
+# (3.05).
 SECONDS = [
     ("dv/top/test_scrub.py::test_scrub[scrub_pending_write-41]", 253),
     ("dv/unit/timing/test_timing.py::test_timing", 176),
@@ -35,6 +38,7 @@ SECONDS = [
     ("dv/top/test_reconfig.py::test_reconfig[4-commit_register_reset]", 55),
     ("dv/top/test_reconfig.py::test_reconfig[4-power_settings_load]", 54),
     ("dv/unit/sched/test_sched.py::test_sched_model_timing[test_random_mix_idle]", 54),
+    ("dv/top/test_scrub.py::test_scrub[scrub_open_walk-59]", 50),
     ("dv/top/test_reconfig.py::test_reconfig[4-retire_during_drain]", 50),
     ("dv/unit/sched/test_sched.py::test_sched_model_timing[test_random_mix_closed]", 49),
     ("dv/top/test_reconfig.py::test_reconfig[4-swap_mix_load]", 48),
@@ -51,6 +55,7 @@ SECONDS = [
     ("dv/top/test_reconfig.py::test_reconfig[4-scheduling_changes]", 35),
     ("dv/top/test_reconfig.py::test_reconfig[4-retire_and_return]", 34),
     ("dv/top/test_reconfig.py::test_reconfig[4-commit_latency]", 34),
+    ("dv/top/test_scrub.py::test_scrub[scrub_open_host-61]", 33),
     ("dv/top/test_reconfig.py::test_reconfig[4-commit_refresh_postponed]", 32),
     ("dv/top/test_perf.py::test_perf[1-latency]", 80),
     ("dv/top/test_maint.py::test_maint[power_down-17]", 28),
@@ -65,6 +70,7 @@ SECONDS = [
     ("dv/unit/sched/test_sched.py::test_sched_model_timing[test_retire_during_drain]", 20),
     ("dv/top/test_reconfig.py::test_reconfig[4-commit_no_group]", 20),
     ("dv/unit/sched/test_sched.py::test_sched_rtl_timing[test_refresh_at_limit_row_hits]", 20),
+    ("dv/top/test_scrub.py::test_scrub[scrub_open_rate-67]", 18),
     ("dv/top/test_scrub.py", 91),
     ("dv/unit/refresh/test_refresh.py", 82),
     ("dv/top/test_stress.py", 80),
