@@ -228,7 +228,8 @@ to P30 held.
        (counter plus three), and the issue stage checks its own copy of it,
        registered a cycle later.
      - ``test_scrub::scrub_walk`` (median and shortest gap equal to the rate
-       at 200), ``dv/unit/admit`` scrub pace test
+       at 200), ``test_scrub::scrub_open_walk`` (a row hit exactly at the
+       rate under the open page policy), ``dv/unit/admit`` scrub pace test
    * - P2. A 256-byte read to one bank issues its four RD 16 tCK apart. The
        DRAM allows 11 tCK (T_CCD_L), which the command slots round to 12, and
        the two-cycle stage two reached 12. Separate row-hit requests to one

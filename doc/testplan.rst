@@ -906,6 +906,46 @@ are in ``dv/tests/cases/maint_seeds.txt``.
      - The random-read and 2:1 mix bandwidth runs of ``test_perf`` with scrub
        on at its reset rate. The targets of 70% and 60% must still be met.
      -
+   * - ``test_scrub::scrub_open_walk``
+     - Scrub alone at a rate of 100 under the open page policy, with an
+       address map that keeps four blocks of 64 bytes in one row, spreads the
+       next ones over the four ranks and changes the row every 16 blocks, so
+       that the walk meets closed banks, row hits and row conflicts. Five
+       256-byte blocks ahead of the walk get errors: three with corrected
+       beats in their last 64 bytes, one with an uncorrectable beat and one
+       with both. Over 160 scrub reads the walk must go in address order from
+       block 0, every scrub RD must be at least 100 memory cycles after the
+       one before, and a row hit with no other command on its sub-channel
+       exactly 100. The scrub and host counters and the scrub log must match
+       the five blocks, the corrected ones must be written back clean and
+       the others left alone.
+     - P1
+   * - ``test_scrub::scrub_open_host``
+     - The same map and policy at a rate of 80, with host reads of 32 bytes
+       and writes of every size to the rows from one row behind the walk to
+       two ahead of it for 8,000 memory cycles, and a single-bit error a
+       little ahead of the walk every 500 cycles. Host reads are served as
+       BC8, so every BL16 RD is a scrub read. Every response is checked with
+       the reference model, and every block the host wrote is read back
+       whole once scrub has stopped. Scrub RDs must be at least 80 memory
+       cycles apart and follow the walk, leaving out only blocks with a
+       write slot (a write sent before the next scrub read and a WR to the
+       block after the previous one). Host and scrub reads must each include
+       row hits and row conflicts, a corrected block that no host write
+       reached must be written back clean, and the host and scrub counters
+       must match the model.
+     -
+   * - ``test_scrub::scrub_open_rate``
+     - Scrub alone under the open page policy at 120, then commits of 400
+       late in a period, of 120 and of 0 right after a scrub RD, and of 200.
+       A commit of group 3 is taken to apply 8 to 30 memory cycles after its
+       ``COMMIT`` write is seen. The first RD after the commit of 400 must be
+       400 or more memory cycles after the one before, the first after the
+       commit of 120 at least 120 and less than 382, no scrub read may follow
+       the commit of 0, and after the commit of 200 the walk must go on with
+       the next block without waiting a new period. Every gap is checked
+       against the rate in force, and a row hit exactly at it.
+     -
    * - ``test_ecc_random::ecc_mixed_burst``
      - Six host reads with scrub off, each of one burst or two that hold a
        corrected data beat and an uncorrectable beat: in one sector, in the
