@@ -461,7 +461,7 @@ synthesis step of earlier ``make pnr`` runs and were not measured again.
    * - ``lmb_pktdec``
      - 77,413
      - ``READ_LANES=2``
-     - 58,014
+     - 58,272
    * - ``lmb_phyif``
      - 52,967
      - ``SUBCHANNELS=1``, ``INIT_ENTRIES=8``
@@ -509,7 +509,15 @@ on the changed RTL.
   ``lmb_pktdec_rd`` that spelled out four lanes check that the valid lanes
   fill from lane 0 up, for any count. The window of the read aligner had
   eight words at any lane count. It is now twice the lane count, eight words
-  at full size, because a group needs one word more than it has lanes.
+  at full size, because a group needs one word more than it has lanes. The
+  read decoder could start a group only at a whole or half word, which is all
+  that four lanes reach. A group of two 5-byte messages is 10 bytes long, so
+  the decoder now keeps the byte where the next group starts, in as many bits
+  as the lane count needs (one at full size, two at two lanes). A lane count
+  outside 2 to 7 stops the elaboration of ``lmb_pktdec_rd``, because a packet
+  of 16 messages must fit its group FIFO of eight, and a full read aligner
+  may show only eight words, which a group after the head fills at seven
+  lanes.
 - ``lmb_phyif`` is almost all beat timelines of the two sub-channels (24,000
   cells each). The initialization sequencer took the sub-channel from a fixed
   bit of its four target bits. It now takes it from the index of the target,
@@ -539,11 +547,11 @@ Unit            Part                                              Cells
 ``lmb_rdret``   crossing of the forwarded sectors                  6,265
 ``lmb_rdret``   RD queue of the capture, 32 entries                6,055
 ``lmb_rdret``   rest                                               4,989
-``lmb_pktdec``  word aligner of the write class                   24,534
-``lmb_pktdec``  word aligner of the read class                    15,119
-``lmb_pktdec``  write decoder                                      9,319
+``lmb_pktdec``  word aligner of the write class                   24,178
+``lmb_pktdec``  word aligner of the read class                    14,889
+``lmb_pktdec``  write decoder                                      9,431
 ``lmb_pktdec``  group FIFO of the read decoder                     4,927
-``lmb_pktdec``  read decoder                                       4,055
+``lmb_pktdec``  read decoder                                       4,787
 ``lmb_pktdec``  event merge                                           60
 =============== ================================================= ======
 
@@ -553,20 +561,14 @@ shorter queue saved 8,437 of the difference, and half the tags only 2,474,
 because the write path of the eight sector banks is as wide at any tag
 count. The packer, the two data crossings and the capture are fixed in size.
 In ``lmb_pktdec`` two read lanes with the eight-word read window left 67,620
-cells, and the four-word window saved 9,606 more. The write class does not
-scale. Its aligner keeps three flits and shows eight words, one write-data
-entry of 512 bits, and with its decoder it holds 33,853 of the 58,014 cells.
+cells, and the four-word window 58,014, both before the read decoder kept
+the byte where a group starts. The write class does not scale. Its aligner
+keeps three flits and shows eight words, one write-data entry of 512 bits,
+and with its decoder it holds 33,609 of the 58,272 cells.
 
-The two-lane build of ``lmb_pktdec`` does not decode every read packet.
-``test_pktdec_two_lanes`` runs the unit tests on it, all but the four-lane
-throughput test, and four of them fail, so it is marked as an expected
-failure. A group of two DELTA8 messages is 10 bytes long, so the next group
-starts inside a half word, and the decoder can start a group only at a whole
-or half word. DELTA8 packets of three or more messages are therefore decoded
-wrongly. In a separate run with FULL and DELTA16 packets only, every request
-came out right. The failures were the same with the eight-word window, so
-they come from the lane count. The layout netlist has the size of the
-decoder, but not its function for DELTA8.
+``test_pktdec_two_lanes`` runs every unit test of ``lmb_pktdec`` on the
+two-lane build in ``make test``, with two reads per cycle in the throughput
+test.
 
 Neither unit has been laid out at these counts. ``lmb_rdret`` is above the
 60,000 cells that took 18 GB, and ``lmb_pktdec`` just below. A smaller top

@@ -34,13 +34,19 @@ word of the next packet is taken from the window in the cycle that ends the
 packet before it and is checked into a register. Only after a fill word, a skip
 or a seek does the decoder spend one cycle fetching a head.
 
+A group starts right after the head or at the byte where the group before it
+ended. Four 5-byte messages take 20 bytes, so at full size that is byte 0 or 4
+of a word, and the decoder keeps one offset bit. The layout build with fewer
+lanes (doc/physical.rst, Layout) keeps as many offset bits as its lane count
+needs. At two lanes a group of 5-byte messages is 10 bytes long and the next
+one can start at any even byte.
+
 A group position is valid when the message count still has it and when the
-message ends inside the packet length. For every address mode and start (after
-the head, on a word boundary, or in mid-word for 5-byte messages) the number of
-words that lane *k* needs is a constant, so a position is valid when the words
-left in the packet are at least that number. The last group of a packet takes
-every word left up to the length, so a packet whose length is larger than its
-message list is passed over in the same way as padding.
+message ends inside the packet length. For every address mode and start the
+number of words that lane *k* needs is a constant, so a position is valid when
+the words left in the packet are at least that number. The last group of a
+packet takes every word left up to the length, so a packet whose length is
+larger than its message list is passed over in the same way as padding.
 
 The next stage expands each address (``base`` plus the sign-extended delta in
 33 bits) and checks it, and the group enters an eight-entry FIFO. The verdict of
@@ -184,9 +190,12 @@ packet, lays packets into flits with fill words and marked heads, and its
 reference decoder is written from the interface specification (Packets and
 Request processing). The tests cover random read and write packets in all
 address modes with sizes from 32 to 256 bytes and backpressure on every output,
-each malformed packet of the Errors table followed by valid packets, the
+read packets of every message count from 1 to 16 in each address mode, each
+malformed packet of the Errors table followed by valid packets, the
 four-per-cycle read rate, and link drops. The link-drop tests also cut a good
 write inside its data, whose missing entries must arrive as zero bytes, and the
 dropped data of a write with an address error, after which decoding must resume
-at the next marked head. Seeds are fixed in
-``dv/tests/cases/pktdec_seeds.json`` and every test has a cycle watchdog.
+at the next marked head. ``test_pktdec_two_lanes`` runs the same tests on the
+two-lane build of the layout, where the read rate is two per cycle. Seeds are
+fixed in ``dv/tests/cases/pktdec_seeds.json`` and every test has a cycle
+watchdog.

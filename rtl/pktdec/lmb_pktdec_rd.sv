@@ -26,12 +26,19 @@ module lmb_pktdec_rd
 );
 
   localparam int unsigned WORD_W = 64;
+  localparam int unsigned WORD_BYTES = WORD_W / 8;
   // Twice the lanes, eight words at full size. A group needs one word more than
   // it has lanes, so a build with fewer lanes gets a shorter window and aligner.
   localparam int unsigned WIN_WORDS = 2 * RREQ_LANES;
   localparam int unsigned WIN_IDX_W = $clog2(WIN_WORDS);
   localparam int unsigned AVAIL_W = $clog2(WIN_WORDS + 1);
-  localparam int unsigned BYTE_POS_W = 6;
+  localparam int unsigned BYTE_POS_W = $clog2(WORD_BYTES * WIN_WORDS);
+  localparam int unsigned OFFSET_W = $clog2(WORD_BYTES);
+  // A group is the lane count times 5, 6 or 8 bytes long, so within its word it
+  // starts at a multiple of the lowest set bit of the lane count, byte 0 or 4 at
+  // full size and any even byte at two lanes. The offset bits below that are zero.
+  localparam int unsigned OFFSET_STEP = RREQ_LANES & ~(RREQ_LANES - 1);
+  localparam logic [OFFSET_W-1:0] OFFSET_MASK = OFFSET_W'(~(OFFSET_STEP - 1));
   localparam int unsigned POS_W = COUNT_W + 1;
   localparam int unsigned GROUP_DEPTH = 8;
   localparam int unsigned MSG_FIXED_W = 32;
@@ -47,13 +54,6 @@ module lmb_pktdec_rd
     RD_ABORT,
     RD_DISCARD
   } rd_state_e;
-
-  // Where the first message of a group starts in the window
-  typedef enum logic [1:0] {
-    START_ZERO,
-    START_HALF,
-    START_HEAD
-  } start_e;
 
   typedef enum logic [1:0] {
     VERDICT_OK,
@@ -97,30 +97,37 @@ module lmb_pktdec_rd
     endcase
   endfunction
 
-  function automatic logic [BYTE_POS_W-1:0] lane_start(addr_mode_e mode, start_e start,
-                                                       logic [LANE_W-1:0] k);
-    logic [BYTE_POS_W-1:0] first;
-    unique case (start)
-      START_HEAD: first = BYTE_POS_W'(8);
-      START_HALF: first = BYTE_POS_W'(4);
-      default: first = '0;
-    endcase
-    return first + BYTE_POS_W'(k) * BYTE_POS_W'(msg_bytes(mode));
+  // Byte of the window where lane k starts, for a group that starts at byte start
+  function automatic logic [BYTE_POS_W-1:0] lane_start(
+      addr_mode_e mode, logic [BYTE_POS_W-1:0] start, logic [LANE_W-1:0] k);
+    return start + BYTE_POS_W'(k) * BYTE_POS_W'(msg_bytes(mode));
   endfunction
 
   // Words of the window that lane k needs, which is also the packet length it needs left
-  function automatic logic [2:0] lane_words(addr_mode_e mode, start_e start, logic [LANE_W-1:0] k);
-    return 3'((lane_start(mode, start, k) + BYTE_POS_W'(msg_bytes(mode)) + BYTE_POS_W'(7)) >> 3);
+  function automatic logic [AVAIL_W-1:0] lane_words(addr_mode_e mode, logic [BYTE_POS_W-1:0] start,
+                                                    logic [LANE_W-1:0] k);
+    return AVAIL_W'((lane_start(mode, start, k) + BYTE_POS_W'(msg_bytes(mode)) +
+                     BYTE_POS_W'(WORD_BYTES - 1)) >> 3);
   endfunction
 
-  // Whole words taken by a full group, and whether it ends in mid-word
-  function automatic logic [2:0] group_words(addr_mode_e mode, start_e start);
-    return 3'(lane_start(mode, start, LANE_W'(RREQ_LANES)) >> 3);
+  // Whole words taken by a full group
+  function automatic logic [AVAIL_W-1:0] group_words(addr_mode_e mode,
+                                                     logic [BYTE_POS_W-1:0] start);
+    return AVAIL_W'(lane_start(mode, start, LANE_W'(RREQ_LANES)) >> 3);
   endfunction
 
-  function automatic logic group_half(addr_mode_e mode, start_e start);
-    return (lane_start(mode, start, LANE_W'(RREQ_LANES)) & BYTE_POS_W'(4)) != '0;
+  // Byte where the next group starts in its word
+  function automatic logic [OFFSET_W-1:0] group_offset(addr_mode_e mode,
+                                                       logic [BYTE_POS_W-1:0] start);
+    return OFFSET_W'(lane_start(mode, start, LANE_W'(RREQ_LANES))) & OFFSET_MASK;
   endfunction
+
+  // The 16 messages of a packet must fit the group FIFO. A full aligner may show
+  // only one word more than a flit, which a group after the head needs with as
+  // many lanes as a flit has words.
+  if (RREQ_LANES < 2 || RREQ_LANES > PAYLOAD_WORDS) begin : g_bad_lanes
+    $error("lmb_pktdec_rd supports 2 to 7 read lanes");
+  end
 
   // Aligner
   logic [WIN_WORDS-1:0][WORD_W-1:0] window;
@@ -161,7 +168,7 @@ module lmb_pktdec_rd
   logic dest_ok_q, dest_ok_d;
   logic [POS_W-1:0] pos_left_q, pos_left_d;
   logic [LEN_W-1:0] remain_q, remain_d;
-  logic half_q, half_d;
+  logic [OFFSET_W-1:0] offset_q, offset_d;
   logic fault_q, fault_d;
 
   group_raw_t raw_q, raw_d;
@@ -169,7 +176,7 @@ module lmb_pktdec_rd
 
   logic [WIN_WORDS*WORD_W-1:0] window_bits;
   logic in_head;
-  start_e start;
+  logic [BYTE_POS_W-1:0] start;
   logic [LEN_W-1:0] cur_remain;
   logic [POS_W-1:0] cur_pos_left;
   logic [RREQ_LANES-1:0] lane_valid;
@@ -201,7 +208,7 @@ module lmb_pktdec_rd
 
   // Group geometry
   assign in_head = (state_q == RD_HEAD);
-  assign start = in_head ? START_HEAD : (half_q ? START_HALF : START_ZERO);
+  assign start = in_head ? BYTE_POS_W'(WORD_BYTES) : BYTE_POS_W'(offset_q & OFFSET_MASK);
   assign cur_remain = in_head ? head_q.length : remain_q;
   assign cur_pos_left = in_head ? POS_W'(head_q.count_m1) + POS_W'(1) : pos_left_q;
 
@@ -210,9 +217,9 @@ module lmb_pktdec_rd
       lane_valid[k] = (cur_pos_left > POS_W'(k)) &&
           (cur_remain >= LEN_W'(lane_words(head_q.mode, start, LANE_W'(k))));
     end
-    need = AVAIL_W'(start != START_ZERO);
+    need = AVAIL_W'(start != '0);
     for (int k = 0; k < RREQ_LANES; k++) begin
-      if (lane_valid[k]) need = AVAIL_W'(lane_words(head_q.mode, start, LANE_W'(k)));
+      if (lane_valid[k]) need = lane_words(head_q.mode, start, LANE_W'(k));
     end
   end
 
@@ -261,7 +268,7 @@ module lmb_pktdec_rd
     state_d = state_q;
     pos_left_d = pos_left_q;
     remain_d = remain_q;
-    half_d = half_q;
+    offset_d = offset_q;
     fault_d = 1'b0;
     raw_valid_d = raw_valid_q && !group_ready;
     consume = '0;
@@ -298,13 +305,13 @@ module lmb_pktdec_rd
             raw_valid_d = 1'b1;
             if (more) begin
               pos_left_d = cur_pos_left - POS_W'(RREQ_LANES);
-              consume = AVAIL_W'(group_words(head_q.mode, start));
-              half_d = group_half(head_q.mode, start);
+              consume = group_words(head_q.mode, start);
+              offset_d = group_offset(head_q.mode, start);
               remain_d = cur_remain - LEN_W'(group_words(head_q.mode, start));
               state_d = RD_BODY;
             end else begin
               consume  = tail_take;
-              half_d   = 1'b0;
+              offset_d = '0;
               remain_d = cur_remain - LEN_W'(tail_take);
               state_d  = RD_SKIP;
               if (cur_remain == LEN_W'(tail_take)) begin
@@ -352,7 +359,7 @@ module lmb_pktdec_rd
       dest_ok_q <= 1'b0;
       pos_left_q <= '0;
       remain_q <= '0;
-      half_q <= 1'b0;
+      offset_q <= '0;
       fault_q <= 1'b0;
       raw_valid_q <= 1'b0;
     end else begin
@@ -363,7 +370,7 @@ module lmb_pktdec_rd
       dest_ok_q <= dest_ok_d;
       pos_left_q <= pos_left_d;
       remain_q <= remain_d;
-      half_q <= half_d;
+      offset_q <= offset_d;
       fault_q <= fault_d;
       raw_valid_q <= raw_valid_d;
     end
@@ -430,8 +437,8 @@ module lmb_pktdec_rd
     else verdict = VERDICT_OK;
   end
 
-  // Every packet has at most four groups and the FIFO holds eight, so the oldest
-  // packet in a full FIFO is always complete and can leave.
+  // Every packet has at most eight groups (four at full size) and the FIFO holds
+  // eight, so the oldest packet in a full FIFO is always complete and can leave.
   assign group_push   = raw_valid_q && group_ready;
   assign verdict_push = group_push && raw_q.last;
 
@@ -533,6 +540,6 @@ module lmb_pktdec_rd
   `LMB_ASSERT_KNOWN(a_rreq_valid_known, rreq_valid_o, clk_i, rst_ni)
   `LMB_ASSERT_KNOWN(a_rreq_ready_known, rreq_ready_i, clk_i, rst_ni)
   `LMB_COVER(c_all_lanes, (&rreq_valid_o) && rreq_ready_i, clk_i, rst_ni)
-  `LMB_COVER(c_half_word, state_q == RD_BODY && half_q, clk_i, rst_ni)
+  `LMB_COVER(c_mid_word, state_q == RD_BODY && offset_q != '0, clk_i, rst_ni)
 
 endmodule

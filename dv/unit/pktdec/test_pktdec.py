@@ -6,7 +6,6 @@ import random
 from pathlib import Path
 
 import cocotb
-import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
@@ -390,8 +389,33 @@ async def test_write_faults(dut):
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_read_counts(dut):
+    """Read packets of 1 to 16 messages in each address mode, so that groups start at every
+    byte of a word that the lane count reaches, with gaps and backpressure."""
+    bench = Bench(dut, seed_for("read_counts"), rready=0.6, gap=0.1)
+    await bench.start()
+    rng = bench.rng
+    packets = []
+    for mode, blocks in ((MODE_DELTA8, 15), (MODE_DELTA16, 4000), (MODE_FULL, 1 << 20)):
+        for n in range(1, 17):
+            m = rand_msgs(bench, n)
+            # Same sectors, blocks near the first, so every delta fits its field
+            m[0].addr = rng.randrange(1 << 24, (1 << 32) - (1 << 24)) & ~7 | m[0].addr & 7
+            for x in m[1:]:
+                x.addr = (m[0].addr & ~7) + 8 * rng.randint(-blocks, blocks) + (x.addr & 7)
+            packets.append(build_packet(PKT_READ, DEST, m, mode=mode))
+    flits = frame(packets, rng, fill_prob=0.05)
+    exp = decode(flits, "read", DEST)
+    assert len(exp.reqs) == 3 * 136 and all(r.status == ST_OK for r in exp.reqs)
+    await bench.drive("read", flits)
+    await bench.wait_for(len(exp.reqs), 0, 0, 5000)
+    check(bench, rd=exp)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
 async def test_read_throughput(dut):
-    """Back-to-back one-flit packets of eight reads leave at four reads per cycle."""
+    """Back-to-back one-flit packets of eight reads leave at one read per lane and cycle,
+    four per cycle at full size."""
     bench = Bench(dut, seed_for("read_throughput"))
     await bench.start()
     packets = []
@@ -414,7 +438,8 @@ async def test_read_throughput(dut):
     span = last - first + 1
     rate = len(bench.rreqs) / span
     dut._log.info(f"512 reads in {span} cycles, {rate:.2f} per cycle")
-    assert span <= 512 // 4 + 1, f"512 reads took {span} cycles"
+    groups = len(packets) * -(-8 // LANES)
+    assert span <= groups + 1, f"512 reads took {span} cycles, {groups} groups"
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
@@ -577,16 +602,9 @@ def test_pktdec_link_drop():
             testcase=["test_link_down_in_data", "test_link_down_in_dropped_data"])
 
 
-# The two-lane build that make pnr lays out, with every test but the four-lane throughput.
-# A group of two DELTA8 messages is 10 bytes, so the next group starts at a byte the decoder
-# has no start position for, and read packets of that mode decode wrongly.
-@pytest.mark.xfail(strict=True, reason="two read lanes misdecode DELTA8 packets of three or more "
-                                        "messages")
+# The two-lane build that make pnr lays out, where DELTA8 groups start at every even byte
 def test_pktdec_two_lanes():
     from lmb_runner import run_sim
     run_sim(name="unit_pktdec_two_lanes", toplevel="lmb_pktdec", test_module="test_pktdec",
             test_dir=Path(__file__).parent, filelists=["pktdec.f"],
-            defines={"LMB_LAYOUT_READ_LANES": "2"}, extra_env={"PKTDEC_LANES": "2"},
-            testcase=["test_reads_random", "test_writes_random", "test_both_classes",
-                      "test_read_faults", "test_write_faults", "test_latency", "test_link_down",
-                      "test_link_down_in_data", "test_link_down_in_dropped_data"])
+            defines={"LMB_LAYOUT_READ_LANES": "2"}, extra_env={"PKTDEC_LANES": "2"})

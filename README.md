@@ -239,12 +239,11 @@ built or a weakness that was found, with its reason.
 | Coverage counts of early returns | Verilator does not count a branch or case item whose only statement is `return`, so the timing and refresh functions were rewritten to return once, at the end (proved equivalent with Yosys), and their totals differ from earlier runs. |
 | Mode write after self-refresh exit in 2x mode | The specification makes the mode write the first command after SRX, so no refresh can pair the counts first, and the 2x refresh counts can be odd at that write. The DDR5 pairing rule was not checked for this case. |
 | Layout finished for one unit only | The full-size `lmb_refresh` of this version (15,069 cells) is laid out with every net routed, no DRC violation and positive slack at both corners (setup +69.3 ps WC, hold +4.9 ps BC; doc/physical.rst, Layout results). The full-size `lmb_link` (31,437 cells, earlier sources) passed placement, clock tree synthesis and global routing with the port delays taken from the register clock pins (doc/physical.rst, Constraints), and was stopped 70% through the first detailed-routing iteration with 2,914 violations left, because its 12 GB of memory were needed by other builds. No other unit has been laid out to the end. |
-| Two units too large to lay out at their layout sizes | Measured with `make pnr-cells`, `lmb_rdret` has 79,269 standard cells and 32 macros at one sub-channel, 8 slots and a 32-entry RD queue, and `lmb_pktdec` 58,014 at two read lanes, against about 40,000 for a unit layout. The packer, the two data crossings and the read capture of `lmb_rdret` do not scale with any package size, and neither do the write-class aligner and decoder of `lmb_pktdec`, so neither unit has been laid out. A smaller top, such as the link-domain half of `lmb_rdret` (reassembly and packer, 38,568 cells), has not been tried. `lmb_cfg` is at 44,457 cells and `lmb_phyif` at 26,936. |
-| Two-lane layout build of lmb_pktdec misdecodes DELTA8 reads | At `LMB_LAYOUT_READ_LANES=2` a group of two DELTA8 messages is 10 bytes long and ends inside a half word, where the read decoder cannot start the next group, so DELTA8 read packets of three or more messages are decoded wrongly. `test_pktdec_two_lanes` runs the unit tests on that build and is an expected failure (4 of 9 cases fail). The shipped four-lane build is not affected, and a one-lane build must not be used (16 groups against a group FIFO of 8). |
+| Two units too large to lay out at their layout sizes | Measured with `make pnr-cells`, `lmb_rdret` has 79,269 standard cells and 32 macros at one sub-channel, 8 slots and a 32-entry RD queue, and `lmb_pktdec` 58,272 at two read lanes, against about 40,000 for a unit layout. The packer, the two data crossings and the read capture of `lmb_rdret` do not scale with any package size, and neither do the write-class aligner and decoder of `lmb_pktdec`, so neither unit has been laid out. A smaller top, such as the link-domain half of `lmb_rdret` (reassembly and packer, 38,568 cells), has not been tried. `lmb_cfg` is at 44,457 cells and `lmb_phyif` at 26,936. |
 | Reduced rdret build never simulated | The unit testbench of `lmb_rdret` is written for two sub-channels and 128 tags, so the layout build (one sub-channel, 16 tags, 32-entry RD queue) is lint-checked and synthesized only. That 32 entries suffice rests on column commands being at least two memory cycles apart. |
 | Reduced layouts miss full-size fan-out | At layout size a limit bit of `lmb_timing` drives 16 bank trackers instead of 64, so a reduced layout does not show every full-size path. |
 | Gate-level checks not run on lmb_top | `make gls` and `make xcheck` pass and fail as they should on unit netlists (five `lmb_refresh` unit tests pass on its netlist and fail with one flop input tied), but neither has run on the whole design. The full netlist needs about 38 GB in Verilator and 19 GB to compile in Icarus, from the cost per cell measured on units, over the 12 GB limit of the targets. `make synth-gate` now builds a reduced `lmb_top` (8 slots, 16 read tags, 8 initialization entries, ports and address map unchanged), and `make gate-rtl` passes `random_data` on the RTL at those sizes, but the reduced netlist has not been synthesized yet, because the machine was taken by whole-design synthesis runs. It is expected at over 520,000 cells, about 7 GB for the Icarus compile and 14 GB for Verilator, so `make gls` needs a smaller build still, with one sub-channel or fewer bank groups, which the testbench would have to follow. |
 | Gate-level checks are functional only | Both simulators ignore the delays of the ASAP7 cell models, and an X reported by `make xcheck` must be traced to its flop, because a gate passes an X that its other inputs would mask. |
 | One burst chain at a time | A pick that issues beside a running chain does not start a chain of its own, and when a maintenance offer is granted and the chain may use only the offer's slot, no column issues in that cycle. The cover property `c_column_waits_for_offer` of the issue stage, which marks that cycle, was never hit in `make ci`. |
-| Water marks at the reduced gate-level size | At the 8 slots of `make synth-gate` both water-mark reset values are cut to 8, so a write drain lasts one cycle. The reduced sizes of `lmb_rdret` (one sub-channel), `lmb_pktdec` (two read lanes) and `lmb_phyif` (one sub-channel) are lint-checked only and were never simulated. |
+| Water marks at the reduced gate-level size | At the 8 slots of `make synth-gate` both water-mark reset values are cut to 8, so a write drain lasts one cycle. The reduced sizes of `lmb_rdret` and `lmb_phyif` (one sub-channel each) are lint-checked only and were never simulated. The two-lane build of `lmb_pktdec` runs its unit tests in `make test` (`test_pktdec_two_lanes`). |
 | Commit-boundary model shares the field copies | The formal model of the sequencer applies each group's settings with the same struct assignments as `lmb_cfg_seq`, because both copy the same fields. Its order, window, waits and answers are written from the commit rules. |
