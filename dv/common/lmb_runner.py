@@ -135,6 +135,14 @@ def read_filelist(name):
     return includes, sources
 
 
+def layout_defines(top):
+    """The LMB_LAYOUT_* defines that make pnr builds top with, PNR_SIZES_<top> of the Makefile."""
+    text = (ROOT / "Makefile").read_text().replace("\\\n", " ")
+    found = re.search(rf"^PNR_SIZES_{top}\s*:=(.*)$", text, re.MULTILINE)
+    assert found, f"no PNR_SIZES_{top} in the Makefile"
+    return dict(item.split("=", 1) for item in found.group(1).split())
+
+
 def run_sim(name, toplevel, test_module, test_dir, sources=(), filelists=(),
             includes=(), parameters=None, defines=None, seed=1, testcase=None,
             extra_env=None, build_args=(), timeout_s=None, waves=False, coverage=False,

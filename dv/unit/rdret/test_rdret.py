@@ -1,11 +1,13 @@
 """Read return path: capture, correction, reassembly and response packets."""
 
 import json
+import os
 import random
 import sys
 from pathlib import Path
 
 import cocotb
+import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
@@ -20,11 +22,21 @@ MEM_PERIOD_PS = 1818
 LINK_PERIOD_PS = 1740    # falling edges of the two clocks never coincide
 DEST_ID = 0x5A
 CMD_RD, CMD_NOP = 2, 0
-CMD_W = 65
 BEATS_W = 8 + 8 * 40
 SECTOR_W = 256
-RD_SECTOR_W = 7 + 3 + 1 + SECTOR_W
 FLIT_DATA_W = 448
+LAT_CL_MAX = 120    # tCK, the largest CL that LAT takes
+
+# Sizes of the build, from the LMB_LAYOUT_* defines that the pytest node passes, as lmb_pkg
+# derives them. check_sizes compares them with the port widths of the model.
+DEFINES = dict(item.split("=") for item in os.environ.get("RDRET_DEFINES", "").split())
+NUM_SC = int(DEFINES.get("LMB_LAYOUT_SUBCHANNELS", 2))
+NUM_TAGS = 2 * int(DEFINES.get("LMB_LAYOUT_SLOTS", 64))
+TAG_W = (NUM_TAGS - 1).bit_length()
+CAPTURE_DEPTH = int(DEFINES.get("LMB_LAYOUT_CAPTURE_DEPTH", 64))
+CMD_W = 58 + TAG_W
+TAG_INFO_W = TAG_W + 10 + 3 + 3
+RD_SECTOR_W = TAG_W + 3 + 1 + SECTOR_W
 
 
 def pack(fields):
@@ -37,7 +49,7 @@ def pack(fields):
 def rd_cmd(tag, sect, bc8, daddr, scrub=False):
     rank, bg, ba, row, col = daddr
     return pack([(CMD_RD, 4), (rank, 1), (bg, 3), (ba, 2), (row, 18), (col, 7), (0, 1), (int(bc8), 1),
-                 (tag, 7), (sect, 3), (1, 1), (0, 16), (int(scrub), 1)])
+                 (tag, TAG_W), (sect, 3), (1, 1), (0, 16), (int(scrub), 1)])
 
 
 def bursts(sect, size):
@@ -58,7 +70,7 @@ class Bench:
         self.cfg = cfg
         self.mem_cycle = 0
         self.link_cycle = 0
-        self.free_tags = list(range(128))
+        self.free_tags = list(range(NUM_TAGS))
         self.rng.shuffle(self.free_tags)
         self.free_ids = list(range(1024))
         self.rng.shuffle(self.free_ids)
@@ -66,9 +78,13 @@ class Bench:
         self.expected = {}          # id -> Response
         self.ready_time = {}        # id -> sim time when its response became ready
         self.sectors_left = {}      # id -> sectors not yet delivered
-        self.rd_queue = [[] for _ in range(2)]     # (tag, sect, bc8, daddr, [sectors of beats], id)
-        self.last_rd = [-100, -100]
-        self.beat_schedule = [dict() for _ in range(2)]    # absolute beat -> (beat, id or None)
+        self.rd_queue = [[] for _ in range(NUM_SC)]     # (tag, sect, bc8, daddr, [sectors of beats], id)
+        self.last_rd = [-100] * NUM_SC
+        self.beat_schedule = [dict() for _ in range(NUM_SC)]    # absolute beat -> (beat, id or None)
+        # Memory cycle of the last beat of every RD issued and not yet answered, and the cycles
+        # spent at each count of such RDs, per sub-channel
+        self.unanswered = [[] for _ in range(NUM_SC)]
+        self.unanswered_cycles = [dict() for _ in range(NUM_SC)]
         self.fwd_queue = []         # (earliest cycle, rd_sector int, id)
         self.cpl_queue = []
         self.show_fwd = self.show_cpl = False
@@ -103,11 +119,11 @@ class Bench:
             self.stats["forwards"] += 1
             delay = self.rng.randint(0, 4)
             for i, value in enumerate(sectors):
-                word = pack([(tag, 7), (sect + i, 3), (0, 1), (value, SECTOR_W)])
+                word = pack([(tag, TAG_W), (sect + i, 3), (0, 1), (value, SECTOR_W)])
                 self.fwd_queue.append((self.mem_cycle + delay, word, rsp_id))
             self.expected[rsp_id] = Response(rsp_id, KIND_READ, ST_OK, size - 1, self.to_bytes(sectors))
         else:
-            sc = self.rng.randrange(2)
+            sc = self.rng.randrange(NUM_SC)
             daddr = (self.rng.randrange(2), self.rng.randrange(8), self.rng.randrange(4),
                      self.rng.getrandbits(18), self.rng.getrandbits(7))
             returned, poison = [], False
@@ -122,12 +138,12 @@ class Bench:
             status = ST_POISON if poison else ST_OK
             self.stats["poisoned"] += int(poison)
             self.expected[rsp_id] = Response(rsp_id, KIND_READ, status, size - 1, self.to_bytes(returned))
-        return pack([(tag, 7), (rsp_id, 10), (sect, 3), (size - 1, 3)])
+        return pack([(tag, TAG_W), (rsp_id, 10), (sect, 3), (size - 1, 3)])
 
     def new_scrub(self):
         """One BL16 scrub read with errors injected at the scrub rates; returns nothing to the
         host, so it only adds its expected outcome."""
-        sc = self.rng.randrange(2)
+        sc = self.rng.randrange(NUM_SC)
         daddr = (self.rng.randrange(2), self.rng.randrange(8), self.rng.randrange(4),
                  self.rng.getrandbits(18), 2 * self.rng.randrange(4) | (self.rng.getrandbits(4) << 3))
         first = daddr[4] & 7
@@ -230,10 +246,11 @@ class Bench:
         dut.tag_info_i.value = info or 0
 
         cmds = 0
-        for sc in range(2):
+        for sc in range(NUM_SC):
             pair = [0, 0]
             # Column commands of one sub-channel are at least 8 tCK apart
-            slots = [s for s in range(2) if 4 * self.mem_cycle + 2 * s - self.last_rd[sc] >= 8]
+            slots = [s for s in range(2) if 4 * self.mem_cycle + 2 * s - self.last_rd[sc] >= 8
+                     and cfg.get("slot", s) == s]
             if self.rd_queue[sc] and slots and rng.random() < cfg["issue_rate"]:
                 tag, first, bc8, daddr, group, rsp_id, *scrub = self.rd_queue[sc].pop(0)
                 slot = rng.choice(slots)
@@ -245,11 +262,16 @@ class Bench:
                     assert start + i not in self.beat_schedule[sc], "test error: bursts overlap"
                     last_of_sector = (i % 8) == 7 and rsp_id is not None
                     self.beat_schedule[sc][start + i] = (beat, rsp_id if last_of_sector else None)
+                self.unanswered[sc].append((start + len(beats) - 1) // 8)
             cmds |= ((pair[1] << CMD_W) | pair[0]) << (2 * CMD_W * sc)
+            # An RD counts from its own cycle to the cycle of its last beat
+            self.unanswered[sc] = [last for last in self.unanswered[sc] if last >= self.mem_cycle]
+            count = len(self.unanswered[sc])
+            self.unanswered_cycles[sc][count] = self.unanswered_cycles[sc].get(count, 0) + 1
         dut.cmd_i.value = cmds
 
         beats_value = 0
-        for sc in range(2):
+        for sc in range(NUM_SC):
             valid, data = 0, 0
             for b in range(8):
                 entry = self.beat_schedule[sc].pop(8 * self.mem_cycle + b, None)
@@ -287,8 +309,8 @@ class Bench:
             self.show_cpl = False
             self.ready_time[word >> 8] = get_sim_time("ps")
         free = int(dut.tag_free_o.value)
-        if free >> 7:
-            tag = free & 127
+        if free >> TAG_W:
+            tag = free & (NUM_TAGS - 1)
             assert tag in self.tags_busy, f"tag {tag} freed while not in use"
             rsp_id = self.tags_busy.pop(tag)
             assert self.sectors_left[rsp_id] == 0, f"tag {tag} freed before its data arrived"
@@ -368,7 +390,16 @@ def idle_inputs(dut):
     dut.rsp_ready_i.value = 0
 
 
+def check_sizes(dut):
+    widths = {"cmd_i": NUM_SC * 2 * CMD_W, "rd_beats_i": NUM_SC * BEATS_W,
+              "tag_info_i": TAG_INFO_W, "fwd_data_i": RD_SECTOR_W, "tag_free_o": 1 + TAG_W}
+    for name, want in widths.items():
+        got = len(getattr(dut, name).value)
+        assert got == want, f"{name} is {got} bits, {want} at {NUM_SC} sub-channels and {NUM_TAGS} tags"
+
+
 async def start_clocks(dut):
+    check_sizes(dut)
     cocotb.start_soon(Clock(dut.clk_mem_i, MEM_PERIOD_PS, unit="ps").start())
     await Timer(400, unit="ps")
     cocotb.start_soon(Clock(dut.clk_link_i, LINK_PERIOD_PS, unit="ps").start())
@@ -441,7 +472,7 @@ async def no_response_held_back(dut):
 
 @cocotb.test()
 async def full_bus_reads(dut):
-    # Back-to-back BL16 reads on both sub-channels with forwards and completions mixed in
+    # Back-to-back BL16 reads on every sub-channel with forwards and completions mixed in
     cfg = dict(BASE, sizes=[2, 4, 8], read_rate=0.9, fwd_rate=0.1, cpl_rate=0.3, issue_rate=1.0,
                rsp_ready_rate=0.9, cl=30)
     await run(dut, SEEDS["rdret_full_bus_reads"], cfg, 6000)
@@ -456,9 +487,11 @@ async def small_reads_backpressure(dut):
 @cocotb.test()
 async def error_storm(dut):
     # Errors arrive faster than one event per cycle for long stretches, and
-    # every corrected beat and every poisoned sector must still be counted once
+    # every corrected beat and every poisoned sector must still be counted once.
+    # The error rates per beat are raised with fewer sub-channels, so that errors
+    # come at the same rate per memory cycle.
     cfg = dict(BASE, sizes=[2, 8], read_rate=0.6, fwd_rate=0.0, cpl_rate=0.1, issue_rate=1.0,
-               single_rate=0.04, double_rate=0.01, rsp_ready_rate=0.9)
+               single_rate=0.08 / NUM_SC, double_rate=0.02 / NUM_SC, rsp_ready_rate=0.9)
     bench = await run(dut, SEEDS["rdret_error_storm"], cfg, 3000)
     assert bench.expected_ce > 1000
 
@@ -507,7 +540,97 @@ async def scrub_reads(dut):
     assert all(n > 5 for n in bench.scrub_stats.values()), bench.scrub_stats
 
 
-def test_rdret():
+def hold_config(unanswered):
+    """BL16 reads on every sub-channel with an RD every two memory cycles in slot 0, CL at the
+    largest value of LAT, and the PHY delay that keeps this many RDs of a sub-channel between
+    their command and the cycle of their last beat in every cycle."""
+    last_beat = 2 * unanswered - 1
+    phy_delay = last_beat - (2 * LAT_CL_MAX + 15) // 8
+    return dict(BASE, sizes=[8], read_rate=1.0, fwd_rate=0.0, cpl_rate=0.1, issue_rate=1.0, slot=0,
+                cl=LAT_CL_MAX, phy_delay=phy_delay, rsp_ready_rate=1.0)
+
+
+async def hold_unanswered(dut, seed, unanswered, cycles):
+    bench = await run(dut, seed, hold_config(unanswered), cycles)
+    for sc in range(NUM_SC):
+        counts = bench.unanswered_cycles[sc]
+        dut._log.info("sub-channel %d: memory cycles per count of unanswered RDs %s", sc,
+                      dict(sorted(counts.items())))
+        assert max(counts) == unanswered, f"sub-channel {sc}: up to {max(counts)} unanswered RDs"
+        assert counts[unanswered] >= cycles // 2, \
+            f"sub-channel {sc}: {unanswered} unanswered RDs in only {counts[unanswered]} cycles"
+
+
+@cocotb.test()
+async def rd_queue_near_depth(dut):
+    # Two RDs fewer than the RD queue of a capture holds, between command and last beat
+    await hold_unanswered(dut, SEEDS["rdret_rd_queue_near_depth"], CAPTURE_DEPTH - 2, 1500)
+
+
+@cocotb.test()
+async def rd_queue_at_depth(dut):
+    # As many RDs as the RD queue holds: a read latency of twice the depth in memory cycles,
+    # counted from the cycle of the RD to that of its last beat
+    await hold_unanswered(dut, SEEDS["rdret_rd_queue_at_depth"], CAPTURE_DEPTH, 1500)
+
+
+class RdQueueOverflow(Exception):
+    """rd_queue_at_depth stopped on the room check of a capture's RD queue."""
+
+
+# Every case runs at full size and at the layout size of make pnr, but link_throughput, whose
+# figure needs the data of two sub-channels to fill the link, runs at full size only
+FULL_SIZE_TESTS = ["random_mix", "no_response_held_back", "full_bus_reads",
+                   "small_reads_backpressure", "error_storm", "link_throughput",
+                   "reset_mid_traffic", "scrub_reads", "rd_queue_near_depth"]
+LAYOUT_TESTS = [name for name in FULL_SIZE_TESTS if name != "link_throughput"]
+AT_DEPTH_REASON = ("with an RD every two memory cycles and the last beat of each 2 x depth - 1 "
+                   "cycles after it, the RD queue of a capture overflows, although no more RDs are "
+                   "unanswered at the ports than it has entries")
+
+
+def run_rdret(name, defines=None, testcase=None):
     from lmb_runner import run_sim
-    run_sim(name="unit_rdret", toplevel="lmb_rdret", test_module="test_rdret",
-            test_dir=Path(__file__).parent, filelists=["sim_models.f", "rdret.f"])
+    defines = defines or {}
+    run_sim(name=name, toplevel="lmb_rdret", test_module="test_rdret",
+            test_dir=Path(__file__).parent, filelists=["sim_models.f", "rdret.f"],
+            defines=defines, testcase=testcase,
+            extra_env={"RDRET_DEFINES": " ".join(f"{key}={value}" for key, value in defines.items())})
+
+
+def run_at_depth(name, defines=None):
+    """rd_queue_at_depth, which counts as the expected failure only when a capture's room
+    check stopped it."""
+    from lmb_runner import node_log
+    try:
+        run_rdret(name, defines, testcase="rd_queue_at_depth")
+    except (AssertionError, RuntimeError) as error:
+        log = node_log()
+        text = log.read_text(errors="replace") if log and log.exists() else ""
+        if "u_capture.a_rd_room" not in text:
+            raise
+        raise RdQueueOverflow(str(error)) from error
+
+
+def layout_sizes():
+    from lmb_runner import layout_defines
+    return layout_defines("lmb_rdret")
+
+
+def test_rdret():
+    run_rdret("unit_rdret", testcase=FULL_SIZE_TESTS)
+
+
+@pytest.mark.xfail(strict=True, raises=RdQueueOverflow, reason=AT_DEPTH_REASON)
+def test_rdret_at_depth():
+    run_at_depth("unit_rdret")
+
+
+# The build that make pnr lays out, with the defines of PNR_SIZES_lmb_rdret
+def test_rdret_layout():
+    run_rdret("unit_rdret_layout", layout_sizes(), testcase=LAYOUT_TESTS)
+
+
+@pytest.mark.xfail(strict=True, raises=RdQueueOverflow, reason=AT_DEPTH_REASON)
+def test_rdret_layout_at_depth():
+    run_at_depth("unit_rdret_layout", layout_sizes())
