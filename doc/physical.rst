@@ -502,8 +502,9 @@ on the changed RTL.
   tags alone (``SLOTS=32``) had left 146,216 cells. The RD queue of the
   capture had a fixed depth of 64. It now takes ``RD_CAPTURE_DEPTH`` from
   ``lmb_pkg``, which ``LMB_LAYOUT_CAPTURE_DEPTH`` lowers. With column
-  commands at least two memory cycles apart, 32 entries still cover a read
-  latency of 64 memory cycles.
+  commands at least two memory cycles apart, 32 entries were meant to cover
+  a read latency of 64 memory cycles, but the unit tests show them one RD
+  short at that latency (see below).
 - ``lmb_pktdec`` scales with the flit width and its read lanes. The lane
   count is now set by ``LMB_LAYOUT_READ_LANES``, and the two assertions of
   ``lmb_pktdec_rd`` that spelled out four lanes check that the valid lanes
@@ -567,6 +568,17 @@ wrongly. In a separate run with FULL and DELTA16 packets only, every request
 came out right. The failures were the same with the eight-word window, so
 they come from the lane count. The layout netlist has the size of the
 decoder, but not its function for DELTA8.
+
+The layout build of ``lmb_rdret`` runs the unit tests of ``dv/unit/rdret``,
+all but the link throughput (``test_rdret_layout``, doc/rdret.rst), and
+passes every one but the test that holds a capture at the depth of its RD
+queue. With an RD every two
+memory cycles and each last beat 63 memory cycles after its RD, a read
+latency of 64 cycles counting the RD's own, the 32-entry queue overflows,
+although only 32 RDs are unanswered at the ports. With the last beat 62
+cycles after the RD it held them. The 64-entry queue of the full size
+behaves the same, holding its RDs at 126 cycles and overflowing at 127, so
+that test is an expected failure at both sizes.
 
 Neither unit has been laid out at these counts. ``lmb_rdret`` is above the
 60,000 cells that took 18 GB, and ``lmb_pktdec`` just below. A smaller top

@@ -305,3 +305,36 @@ the addresses of the bursts that had errors.
        and 1% (double) of scrub beats
      - scrub outcome, data and event address against the SEC-DED model;
        host ECC counts and responses unaffected
+   * - ``rd_queue_near_depth``
+     - 256-byte reads, an RD every two memory cycles in slot 0 on every
+       sub-channel, CL 120 and a PHY delay of 2 x depth - 36 memory cycles,
+       so that each RD's last beat comes 2 x depth - 5 cycles after it
+     - two RDs fewer than the RD queue's depth are unanswered at the ports
+       (from the cycle of the RD to that of its last beat) in at least half
+       of the 1,500 cycles, and never more
+   * - ``rd_queue_at_depth``
+     - the same with a PHY delay of 2 x depth - 32 memory cycles, so that
+       each RD's last beat comes 2 x depth - 1 cycles after it (a read
+       latency of 64 memory cycles at 32 entries, counting the RD's own)
+     - as many RDs unanswered as the queue has entries; an expected failure
+       (see below)
+
+The testbench takes the sub-channel count, the tag count and the depth of
+the capture's RD queue from the ``LMB_LAYOUT_*`` defines of its build, as
+``lmb_pkg`` does, and checks its port widths against them. ``test_rdret``
+runs the cases at full size. ``test_rdret_layout`` runs them on the build
+that ``make pnr`` lays out, with the defines of ``PNR_SIZES_lmb_rdret`` in the
+Makefile (one sub-channel, 16 tags and 32 entries), all but
+``link_throughput``, because one sub-channel does not offer enough read data
+to fill the link. With one sub-channel ``error_storm`` doubles its error
+rates per beat, so that errors come as often per memory cycle as with two.
+
+``rd_queue_at_depth`` runs on its own at both sizes (``test_rdret_at_depth``
+and ``test_rdret_layout_at_depth``) and is marked as an expected failure.
+It stops on the room assertion of a capture's RD queue (``a_rd_room``) at
+the RD that follows the first depth RDs, 130.9 ns into the test at layout
+size and 247.3 ns at full size. The first RD has had its last beat in the
+cycle before, so no more RDs are unanswered at the ports than the queue has
+entries. ``rd_queue_near_depth`` passes at both sizes. In a separate run
+with each last beat 2 x depth - 2 cycles after its RD, which leaves depth
+RDs unanswered in every second cycle, both sizes passed as well.
