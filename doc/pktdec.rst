@@ -188,5 +188,13 @@ each malformed packet of the Errors table followed by valid packets, the
 four-per-cycle read rate, and link drops. The link-drop tests also cut a good
 write inside its data, whose missing entries must arrive as zero bytes, and the
 dropped data of a write with an address error, after which decoding must resume
-at the next marked head. Seeds are fixed in
-``dv/tests/cases/pktdec_seeds.json`` and every test has a cycle watchdog.
+at the next marked head. The tests of ``test_pktdec_abort.py`` drop the link
+one, two and three entries before the end of a write's data, once after the
+decoder has taken every word and once with ``wdat_ready_i`` low across the
+drop while the next packets arrive, so that the zero entries wait in front of
+their data. A third test drops the link in the cycle after the last flit,
+while data is still being taken. The requests and entries are checked against
+the link-drop rules above, and the packets after the drop against the
+reference decoder. Seeds are fixed in ``dv/tests/cases/pktdec_seeds.json`` and
+``dv/tests/cases/pktdec_abort_seeds.json``, and every test has a cycle
+watchdog.

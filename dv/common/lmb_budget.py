@@ -23,6 +23,7 @@ BOUNDS_US = [
     ("test_link_twins.*", 40),
     ("test_phyif.*", 10),
     ("test_pktdec.*", 20),
+    ("test_pktdec_abort.*", 10),
     ("test_queues.*", 100),
     ("test_queues_order.*", 20),
     ("test_queues_select.*", 10),
