@@ -305,3 +305,13 @@ the addresses of the bursts that had errors.
        and 1% (double) of scrub beats
      - scrub outcome, data and event address against the SEC-DED model;
        host ECC counts and responses unaffected
+
+``test_rdret_ecc_limit.py`` runs BL16 reads at the full bus rate on both
+sub-channels with a single-bit error in every beat (``corrected_beyond_limit``)
+or a double-bit error in every beat (``uncorrectable_beyond_limit``), so that
+events arrive faster than one per memory cycle until more than 4,095 are
+pending. The events on ``ecc_evt_o`` are compared with a model of a 12-bit
+counter that saturates at 4,095 and sends one event per cycle. The test also
+checks that they leave in consecutive cycles, that the events still to leave
+once the last error has arrived are the 4,095 of a full counter, and that the
+last one names the latest burst with an error.

@@ -28,6 +28,7 @@ BOUNDS_US = [
     ("test_queues_order.*", 20),
     ("test_queues_select.*", 10),
     ("test_rdret.*", 50),
+    ("test_rdret_ecc_limit.*", 60),
     ("test_refresh.*", 50),
     ("test_sched.*", 120),
     ("test_secded.*", 30),

@@ -231,7 +231,7 @@ built or a weakness that was found, with its reason.
 | Gate-level and model targets bounded by wall time | `make gls`, `make gate-rtl` and `make xcheck` stop after `GATE_TIMEOUT` (3,600 s) of wall time and `make model` after 300 s, so on a loaded machine a run that would pass can fail. Such a stop is a failure, never a pass. |
 | Two planted-fault runs in one tree collide | `make mutants` beside `make ci` in the same tree would share the copies in `build/mutants/slot<n>` and `build/eqy`, which have fixed names and no lock. |
 | Stress seeds only in regress | CI runs seeds 201 and 202 of `test_stress` while `make regress` runs the rest. Traffic now reaches a rank while it is retired or returned to service. |
-| ECC event counts are exact only up to 4,095 pending events | The memory side keeps two 12-bit pending counters; the logged address is that of the latest event of each kind. |
+| ECC event counts are exact only up to 4,095 pending events | The memory side keeps two 12-bit pending counters; the logged address is that of the latest event of each kind. Past 4,095 the counters saturate and the events beyond are lost, as `test_rdret_ecc_limit` checks at the unit ports. |
 | Link proofs are bounded | The replay-buffer properties hold to depths 16 to 30 (`make formal`); a full buffer and sequence wrap are reached only in simulation. |
 | Murphi models are cut down | The link model's default run has one flit in flight, and a run with two did not finish in ten minutes. The hazard model leaves out IDs, errors, several blocks and the second sub-channel (doc/link_model.rst, doc/hazard_model.rst). |
 | Planted fault M009 waived | The reset value of free `lmb_queues_wrq` entries can be seen only across the queues and the scheduler, which masks invalid entries, so no test can see it, and an eqy proof on earlier sources did not finish. It is the only waiver. |
