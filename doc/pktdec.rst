@@ -196,6 +196,13 @@ four-per-cycle read rate, and link drops. The link-drop tests also cut a good
 write inside its data, whose missing entries must arrive as zero bytes, and the
 dropped data of a write with an address error, after which decoding must resume
 at the next marked head. ``test_pktdec_two_lanes`` runs the same tests on the
-two-lane build of the layout, where the read rate is two per cycle. Seeds are
-fixed in ``dv/tests/cases/pktdec_seeds.json`` and every test has a cycle
+two-lane build of the layout, where the read rate is two per cycle. The tests
+of ``test_pktdec_abort.py`` drop the link one, two and three entries before
+the end of a write's data, once after the decoder has taken every word and
+once with ``wdat_ready_i`` low across the drop while the next packets arrive,
+so that the zero entries wait in front of their data. A third test drops the link in the cycle after the last flit,
+while data is still being taken. The requests and entries are checked against
+the link-drop rules above, and the packets after the drop against the
+reference decoder. Seeds are fixed in ``dv/tests/cases/pktdec_seeds.json`` and
+``dv/tests/cases/pktdec_abort_seeds.json``, and every test has a cycle
 watchdog.

@@ -338,3 +338,13 @@ cycle before, so no more RDs are unanswered at the ports than the queue has
 entries. ``rd_queue_near_depth`` passes at both sizes. In a separate run
 with each last beat 2 x depth - 2 cycles after its RD, which leaves depth
 RDs unanswered in every second cycle, both sizes passed as well.
+
+``test_rdret_ecc_limit.py`` runs BL16 reads at the full bus rate on both
+sub-channels with a single-bit error in every beat (``corrected_beyond_limit``)
+or a double-bit error in every beat (``uncorrectable_beyond_limit``), so that
+events arrive faster than one per memory cycle until more than 4,095 are
+pending. The events on ``ecc_evt_o`` are compared with a model of a 12-bit
+counter that saturates at 4,095 and sends one event per cycle. The test also
+checks that they leave in consecutive cycles, that the events still to leave
+once the last error has arrived are the 4,095 of a full counter, and that the
+last one names the latest burst with an error.
