@@ -216,6 +216,17 @@ and the initialization table, and plays each image as the rules state it:
   group (one cycle for a limit of 0) and otherwise answers 3 in the cycle
   after the last check, with the later groups left out.
 * After the link group the commit is answered 1 in the next cycle.
+* The settings a group carries are those of its registers in the register
+  map (Registers). The timing group carries the 27 limits of the selected
+  set, the refresh group the fields of ``REF_CTRL`` and ``REF_TREFI`` and
+  those of ``PWR_CTRL``, ``PWR_IDLE``, ``ZQ_CTRL`` and ``ZQ_TIME``, the
+  scheduling group those of ``PAGE_POLICY``, ``WATERMARK`` and
+  ``QOS_MAP``, the scrub group ``SCRUB_RATE``, the retirement group the
+  ``RETIRE`` bits and the link group ``DEST_ID`` and
+  ``LINK_REPLAY_TIMEOUT``. The model lists these fields per group, to the
+  named sub-channels or the whole channel as the group's scope says, and
+  applies a group by copying the listed fields of the image over its own
+  settings. Groups 5 and 6 change nothing until the next datapath reset.
 * When the register domain leaves reset and no image is open, the last
   answer is sent again, and an answer holds until it is taken. An aborted
   image leaves an answer of an applied image that has not gone out yet as
@@ -265,10 +276,12 @@ model in that cycle.
 The proof runs at a reduced size, set by two harness parameters. Timing
 limits have three free bits (``LIMIT_MAX`` = 7 tCK), so a window lasts two
 to four cycles, and wait limits have two (``WAIT_MAX`` = 3), which covers 0,
-1 and longer waits. Every field of an image moves whole, so the harness keeps
-one free bit of each other field, all four retirement bits, the masks, the
-flags and the ticket, ties the rest to zero and reads the ports through the
-same mask. The sequencer's image register has no reset, and the proof starts
+1 and longer waits. Every field of an image moves whole, so the harness
+keeps one free bit of every other register field, all four retirement bits,
+the masks, the flags and the ticket, ties the rest to zero and reads the
+ports through the same mask. A field that a group failed to carry, or
+carried to a sub-channel it does not name, thus differs from the model in
+the proof. The sequencer's image register has no reset, and the proof starts
 it at zero (``setundef -zero -init``), which removes no behaviour because it
 is read only after an image has been taken.
 
@@ -291,11 +304,11 @@ commit after a later datapath reset.
      - Result
    * - ``cfg_seq bmc``
      - bounded, depth 22
-     - Pass, in 480 s and 173 CPU s (``make formal`` in the ``make ci`` of
-       this version, on a shared machine)
+     - Pass, in 61 s and 62 CPU s (``make formal`` of the two ``cfg_seq``
+       tasks alone, on a machine with little other load)
    * - ``cfg_seq cover``
      - cover, depth 22
-     - Every cover reached within depth 22, in 127 s and 63 CPU s (the same
+     - Every cover reached within depth 22, in 20 s and 23 CPU s (the same
        run)
 
 What is left out

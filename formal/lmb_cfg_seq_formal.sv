@@ -1,8 +1,9 @@
 // Commit-boundary harness: a model of the memory-domain sequencer written
 // from the commit rules, compared with lmb_cfg_seq at its ports every cycle.
-// The model keeps its own copy of the active settings and plays the steps of
-// a commit in the order and at the times the rules give, so each property is
-// an equality between a port and the model.
+// The model keeps its own copy of the active settings, takes the fields of
+// each group from the register map and plays the steps of a commit in the
+// order and at the times the rules give, so each property is an equality
+// between a port and the model.
 `include "lmb_assert.svh"
 
 module lmb_cfg_seq_formal
@@ -46,6 +47,7 @@ module lmb_cfg_seq_formal
   localparam int unsigned HOLD_W = $clog2(HOLD_MAX + 1);
   localparam int unsigned LIMIT_BITS = $clog2(LIMIT_MAX + 1);
   localparam int unsigned WAIT_BITS = $clog2(WAIT_MAX + 1);
+  localparam int unsigned GROUP_W = $clog2(NUM_GROUPS);
 
   typedef init_entry_t [INIT_ENTRIES-1:0] table_t;
   typedef logic [NUM_TIMING-1:0][TCK_W-1:0] limits_t;
@@ -65,11 +67,11 @@ module lmb_cfg_seq_formal
     HOLD_OUT
   } hold_e;
 
-  // Reduced size. The proof keeps one free bit of every moved field, the
-  // low bits of every timing limit and of the wait limit, every retirement
-  // bit, both masks and the flags, and ties the rest to zero. An image's
-  // window fields are never read, so they stay free only in the twin, which
-  // runs on whole images.
+  // Reduced size. The proof keeps one free bit of every register field an
+  // image carries, the low bits of every timing limit and of the wait limit,
+  // every retirement bit, both masks and the flags, and ties the rest to
+  // zero. An image's window fields are never read, so they stay free only in
+  // the twin, which runs on whole images.
   function automatic cfg_xfer_t image_bits();
     cfg_xfer_t mask;
 `ifdef FORMAL
@@ -86,21 +88,38 @@ module lmb_cfg_seq_formal
     mask.init_table[1] = 32'h0000_0001;
     mask.link.dest_id = 1;
     mask.link.replay_timeout = 1;
+    mask.mem.map.sc_sel = 1;
+    mask.mem.map.rank_sel = 1;
+    mask.mem.map.bg_sel = 1;
+    mask.mem.map.ba_sel = 1;
+    mask.mem.map.col_sel = 1;
     mask.mem.map.row_base = 1;
     mask.mem.capacity = 1;
     mask.mem.retired = '1;
     mask.mem.scrub_rate = 1;
     mask.mem.power.pd_en = 1'b1;
+    mask.mem.power.pd_idle = 1;
+    mask.mem.power.sr_en = 1'b1;
+    mask.mem.power.sr_idle = 1;
+    mask.mem.power.t_pd = 1;
+    mask.mem.power.zq_en = 1'b1;
     mask.mem.power.zq_interval = 1;
+    mask.mem.power.t_zqcal = 1;
+    mask.mem.power.t_zqlat = 1;
     mask.mem.cl = 1;
     mask.mem.cwl = 1;
     for (int i = 0; i < NUM_TIMING; i++) limits[i] = TCK_W'((1 << LIMIT_BITS) - 1);
     for (int sc = 0; sc < NUM_SC; sc++) begin
       mask.mem.sc[sc].timing = timing_set_t'(limits);
       mask.mem.sc[sc].page_policy = page_policy_e'(2'b01);
+      mask.mem.sc[sc].page_idle = 1;
+      mask.mem.sc[sc].wm_low = 1;
       mask.mem.sc[sc].wm_high = 1;
       mask.mem.sc[sc].qos_class = 1;
       mask.mem.sc[sc].ref_2x = 1'b1;
+      mask.mem.sc[sc].ref_sb = 1'b1;
+      mask.mem.sc[sc].ref_postpone = 1;
+      mask.mem.sc[sc].ref_pullin = 1;
       mask.mem.sc[sc].t_refi = 1;
     end
 `else
@@ -177,6 +196,95 @@ module lmb_cfg_seq_formal
     return entries;
   endfunction
 
+  // Groups in the order of the live steps, the link last
+  function automatic logic [GROUP_W-1:0] group_of(logic [2:0] step);
+    logic [GROUP_W-1:0] group;
+    unique case (step)
+      3'd1:    group = GROUP_W'(GRP_TIMING);
+      3'd2:    group = GROUP_W'(GRP_REFRESH);
+      3'd3:    group = GROUP_W'(GRP_SCHED);
+      3'd4:    group = GROUP_W'(GRP_SCRUB);
+      3'd5:    group = GROUP_W'(GRP_RETIRE);
+      default: group = GROUP_W'(GRP_LINK);
+    endcase
+    return group;
+  endfunction
+
+  // Live settings a group carries, register by register as the register map
+  // lists them. The timing set, refresh, scheduling and the RETIRE bits go to
+  // the named sub-channels only, power-down, self-refresh, ZQ and scrub to
+  // the whole channel. Groups 5 and 6 change nothing until the next
+  // initialization, and the link settings are not in mem_cfg_t.
+  function automatic mem_cfg_t carried_by(logic [GROUP_W-1:0] group, logic [NUM_SC-1:0] named);
+    mem_cfg_t fields;
+    fields = '0;
+    case (int'(group))
+      GRP_TIMING: begin
+        // T_RCD to T_MRD of the set that TIMING_SELECT picked
+        for (int sc = 0; sc < NUM_SC; sc++) begin
+          if (named[sc]) fields.sc[sc].timing = '1;
+        end
+      end
+
+      GRP_REFRESH: begin
+        for (int sc = 0; sc < NUM_SC; sc++) begin
+          if (named[sc]) begin
+            // REF_CTRL
+            fields.sc[sc].ref_2x       = 1'b1;
+            fields.sc[sc].ref_sb       = 1'b1;
+            fields.sc[sc].ref_postpone = '1;
+            fields.sc[sc].ref_pullin   = '1;
+            // REF_TREFI
+            fields.sc[sc].t_refi       = '1;
+          end
+        end
+        // PWR_CTRL
+        fields.power.pd_en       = 1'b1;
+        fields.power.sr_en       = 1'b1;
+        fields.power.zq_en       = 1'b1;
+        fields.power.t_pd        = '1;
+        // PWR_IDLE
+        fields.power.pd_idle     = '1;
+        fields.power.sr_idle     = '1;
+        // ZQ_CTRL
+        fields.power.zq_interval = '1;
+        // ZQ_TIME
+        fields.power.t_zqcal     = '1;
+        fields.power.t_zqlat     = '1;
+      end
+
+      GRP_SCHED: begin
+        for (int sc = 0; sc < NUM_SC; sc++) begin
+          if (named[sc]) begin
+            // PAGE_POLICY
+            fields.sc[sc].page_policy = page_policy_e'(2'b11);
+            fields.sc[sc].page_idle   = '1;
+            // WATERMARK
+            fields.sc[sc].wm_low      = '1;
+            fields.sc[sc].wm_high     = '1;
+            // QOS_MAP
+            fields.sc[sc].qos_class   = '1;
+          end
+        end
+      end
+
+      // SCRUB_RATE
+      GRP_SCRUB: fields.scrub_rate = '1;
+
+      // RETIRE, bit 2 * sc + rank
+      GRP_RETIRE: begin
+        for (int sc = 0; sc < NUM_SC; sc++) begin
+          for (int rank = 0; rank < NUM_RANKS; rank++) begin
+            fields.retired[sc*NUM_RANKS+rank] = named[sc];
+          end
+        end
+      end
+
+      default: ;
+    endcase
+    return fields;
+  endfunction
+
   // Model state, cleared by a datapath reset
   boot_e boot_q, boot_d;
   mem_cfg_t cfg_q, cfg_d;
@@ -207,12 +315,16 @@ module lmb_cfg_seq_formal
   end
 
   logic [NUM_SC-1:0] named;
+  logic [GROUP_W-1:0] step_group;
+  mem_cfg_t step_fields;
   logic [NUM_SC*NUM_RANKS-1:0] named_ranks;
   logic settled, rate_reached, out_reached, wait_over;
   logic [HOLD_W-1:0] window_length;
   logic [WAIT_LIMIT_W-1:0] wait_limit;
 
   assign named = (image_q.sc_mask == '0) ? '1 : image_q.sc_mask;
+  assign step_group = group_of(step_q);
+  assign step_fields = carried_by(step_group, named);
   assign settled = open_q && !live_q && (age_q == 3'(SETTLE));
   assign wait_limit = (image_q.wait_limit == '0) ? WAIT_LIMIT_W'(1) : image_q.wait_limit;
   assign wait_over = (WAIT_LIMIT_W'(count_q) + 1'b1) == wait_limit;
@@ -360,72 +472,37 @@ module lmb_cfg_seq_formal
         default: begin
           step_d  = step_q + 1'b1;
           count_d = '0;
-          unique case (step_q)
-            3'd1: begin
-              if (image_q.groups[GRP_TIMING]) begin
+          if (image_q.groups[step_group]) begin
+            cfg_d = mem_cfg_t'((cfg_q & ~step_fields) | (image_q.mem & step_fields));
+            unique case (int'(step_group))
+              GRP_TIMING: begin
+                // The set in force becomes the previous set while the window is open
                 hold_d   = HOLD_WINDOW;
                 window_d = window_length;
                 for (int sc = 0; sc < NUM_SC; sc++) begin
                   if (named[sc]) begin
                     cfg_d.sc[sc].timing_prev   = cfg_q.sc[sc].timing;
-                    cfg_d.sc[sc].timing        = image_q.mem.sc[sc].timing;
                     cfg_d.sc[sc].timing_window = 1'b1;
                   end
                 end
               end
-            end
-
-            3'd2: begin
-              if (image_q.groups[GRP_REFRESH]) begin
-                hold_d = HOLD_RATE;
-                cfg_d.power = image_q.mem.power;
-                for (int sc = 0; sc < NUM_SC; sc++) begin
-                  if (named[sc]) begin
-                    cfg_d.sc[sc].ref_2x       = image_q.mem.sc[sc].ref_2x;
-                    cfg_d.sc[sc].ref_sb       = image_q.mem.sc[sc].ref_sb;
-                    cfg_d.sc[sc].ref_postpone = image_q.mem.sc[sc].ref_postpone;
-                    cfg_d.sc[sc].ref_pullin   = image_q.mem.sc[sc].ref_pullin;
-                    cfg_d.sc[sc].t_refi       = image_q.mem.sc[sc].t_refi;
-                  end
-                end
-              end
-            end
-
-            3'd3: begin
-              if (image_q.groups[GRP_SCHED]) begin
-                for (int sc = 0; sc < NUM_SC; sc++) begin
-                  if (named[sc]) begin
-                    cfg_d.sc[sc].page_policy = image_q.mem.sc[sc].page_policy;
-                    cfg_d.sc[sc].page_idle   = image_q.mem.sc[sc].page_idle;
-                    cfg_d.sc[sc].wm_low      = image_q.mem.sc[sc].wm_low;
-                    cfg_d.sc[sc].wm_high     = image_q.mem.sc[sc].wm_high;
-                    cfg_d.sc[sc].qos_class   = image_q.mem.sc[sc].qos_class;
-                  end
-                end
-              end
-            end
-
-            3'd4: if (image_q.groups[GRP_SCRUB]) cfg_d.scrub_rate = image_q.mem.scrub_rate;
-
-            3'd5: begin
-              if (image_q.groups[GRP_RETIRE]) begin
-                hold_d = HOLD_OUT;
-                cfg_d.retired = (cfg_q.retired & ~named_ranks) | (image_q.mem.retired & named_ranks);
-              end
-            end
-
-            default: begin
-              if (image_q.groups[GRP_LINK]) begin
+              GRP_REFRESH: hold_d = HOLD_RATE;
+              GRP_RETIRE: hold_d = HOLD_OUT;
+              GRP_LINK: begin
+                // DEST_ID and LINK_REPLAY_TIMEOUT
                 link_d = image_q.link;
                 link_send_d = 1'b1;
               end
-              live_d   = 1'b0;
-              open_d   = 1'b0;
-              answer_d = '{ticket: image_q.ticket, result: COMMIT_APPLIED};
-              done_d   = 1'b1;
-              held_d   = 1'b0;
-            end
-          endcase
+              default: ;
+            endcase
+          end
+          if (int'(step_group) == GRP_LINK) begin
+            live_d   = 1'b0;
+            open_d   = 1'b0;
+            answer_d = '{ticket: image_q.ticket, result: COMMIT_APPLIED};
+            done_d   = 1'b1;
+            held_d   = 1'b0;
+          end
         end
       endcase
     end

@@ -221,7 +221,7 @@ built or a weakness that was found, with its reason.
 | Commit time-out shown only through settings | Traffic cannot hold a rank, so `test_reconfig` commit_timeout_rate, commit_timeout_retire and commit_timeout_register_reset provoke the time-out with T_RFC as long as tREFI and `COMMIT_WAIT` at 3,000 memory cycles. The reset value of 65,536 is only read back. |
 | Latency behind maintenance judged with the held time excluded | `test_perf` latency judges every trial, and a trial whose read met a refresh or a wake-up has the time its rank was held excluded as the interface specification (Latency) states. That time is excluded as a whole, including the part of the read's own path through the block that overlaps it, so a slow restart after a refresh would be hidden unless it cost more than about 26 link cycles. Few trials meet a refresh (2 of 48 in a run of the test alone), and none meets a wake-up, because power-down is off in `test_perf`; the held-time rules for wake-ups are checked only by `test_perf_rules`. |
 | Commit figure is an upper bound | Neither event of the specification's commit count is visible at the ports, so `commit_latency` counts from the COMMIT write to the first command only the new set allows, or COMMIT_DONE if that is sooner. |
-| Commit-boundary proof bounded | `make formal` checks the sequencer against a model written from the commit rules, at every port, to depth 22 (480 s, 173 CPU s in `make ci`), at a reduced size (timing limits up to 7 tCK, wait limits up to 3). A commit that names every group, a second live commit and a live commit after a later datapath reset lie beyond that depth and are checked only by the Verilator twin of each property. The `COMMIT_WAIT` register and its crossing are covered by the lmb_cfg unit test only. |
+| Commit-boundary proof bounded | `make formal` checks the sequencer against a model written from the commit rules, at every port, to depth 22 (61 s, 62 CPU s in `make formal` of its two tasks alone), at a reduced size (timing limits up to 7 tCK, wait limits up to 3). A commit that names every group, a second live commit and a live commit after a later datapath reset lie beyond that depth and are checked only by the Verilator twin of each property. The `COMMIT_WAIT` register and its crossing are covered by the lmb_cfg unit test only. |
 | Held answer behind the committed copy covered only at random | The sequencer fix for a commit written just after a datapath reset and answered by the committed copy behind it has no directed unit test. The formal model and the random twin reach it. |
 | A request sent before a return commit is not held to status 5 | The specification lets such a request wait in the block past the exit refresh, so the tests accept either answer in class order, and wait for the answers to requests sent before the window opened before they write `COMMIT`. |
 | Upstream link has no margin at the read figure | In the random-read bandwidth run the upstream link was busy in 100.0% of its cycles. The read target is met, but a higher read rate could not be returned. |
@@ -247,4 +247,3 @@ built or a weakness that was found, with its reason.
 | Gate-level checks are functional only | Both simulators ignore the delays of the ASAP7 cell models, and an X reported by `make xcheck` must be traced to its flop, because a gate passes an X that its other inputs would mask. |
 | One burst chain at a time | A pick that issues beside a running chain does not start a chain of its own, and when a maintenance offer is granted and the chain may use only the offer's slot, no column issues in that cycle. The cover property `c_column_waits_for_offer` of the issue stage, which marks that cycle, was never hit in `make ci`. |
 | Water marks at the reduced gate-level size | At the 8 slots of `make synth-gate` both water-mark reset values are cut to 8, so a write drain lasts one cycle. The reduced sizes of `lmb_rdret` (one sub-channel), `lmb_pktdec` (two read lanes) and `lmb_phyif` (one sub-channel) are lint-checked only and were never simulated. |
-| Commit-boundary model shares the field copies | The formal model of the sequencer applies each group's settings with the same struct assignments as `lmb_cfg_seq`, because both copy the same fields. Its order, window, waits and answers are written from the commit rules. |
