@@ -330,7 +330,10 @@ What is left out
   register side with its ticket and ``COMMIT_WAIT`` register and the
   link-domain copy of the settings are not in it. The unit testbench sweeps
   a register reset across a commit and checks ``COMMIT_WAIT``, and the
-  top-level review test covers the rest.
+  top-level review test covers the rest. The unit test
+  ``held_answer_behind_copy`` produces a commit that is answered by the
+  committed copy behind it, with and without a register reset that aborts
+  the copy.
 * Timing limits of 8 tCK and more, wait limits above 3, a commit that runs
   past cycle 22 (one that names every group, for example), a second live
   commit and a live commit after a later datapath reset are reached only in

@@ -133,15 +133,21 @@ INIT = {"lag": 5}  # memory cycles the initialization table takes
 
 async def init_responder(dut):
     """Answers every initialization start after a few memory cycles, and records the
-    settings in force when the table is started."""
+    settings in force when the table is started. A datapath reset stops a table."""
+    remaining = None
     while True:
         await RisingEdge(dut.clk_mem_i)
         if not int(dut.rst_mem_ni.value):
             dut.init_done_i.value = 0
+            remaining = None
+        elif remaining is not None:
+            remaining -= 1
+            if remaining == 0:
+                dut.init_done_i.value = 1
+                remaining = None
         elif int(dut.init_start_o.value):
             START_LOG.append((int(dut.cl_o.value), int(dut.t_rcd_o.value)))
-            await ClockCycles(dut.clk_mem_i, INIT["lag"])
-            dut.init_done_i.value = 1
+            remaining = INIT["lag"]
 
 
 async def maintenance(dut):
@@ -817,6 +823,164 @@ async def commit_beside_datapath_reset(dut):
     INIT["lag"] = 5
 
 
+class CommitTrace:
+    """Memory cycles of a commit beside datapath resets, counted from a start inside the
+    first reset: the latest start of traffic, every timing window of sub-channel 0 with its
+    previous and new set, and the first rise of irq_o (COMMIT_DONE)."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.traffic = self.irq = None
+        self.windows = []  # [opened, closed, previous set, new set]
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.dut
+        window = traffic = 0
+        while True:
+            await RisingEdge(dut.clk_mem_i)
+            await ReadOnly()
+            self.cycle += 1
+            view = cfg(dut)
+            running = int(dut.traffic_en_o.value)
+            if running and not traffic:
+                self.traffic = self.cycle
+            traffic = running
+            if self.irq is None and int(dut.irq_o.value):
+                self.irq = self.cycle
+            now = view.sc(0, "timing_window")
+            if now and not window:
+                self.windows.append([self.cycle, None, view.timing(0, prev=True), view.timing(0)])
+            elif window and not now:
+                self.windows[-1][1] = self.cycle
+            window = now
+
+    def stop(self):
+        self.task.cancel()
+
+
+# Memory cycles the datapath is held in reset before and after the COMMIT write, so that
+# the committed copy has been asked for before the write
+HOLD_CYCLES = 40
+
+
+async def commit_then_second_reset(dut, apb, marker, second_ns, register_ns=None):
+    """Writes set B with T_RCD = marker and commits group 0 while the datapath is held in
+    reset. second_ns after the table of the bring-up behind it has started, the memory
+    domain is reset again for a few cycles. With register_ns, the register domain is reset
+    register_ns after set B is in force again. Returns the trace, the memory cycle of the
+    first STATUS read with COMMIT_BUSY low, and that STATUS."""
+    await apb.write(0x180 + 4 * TIMING_NAMES.index("T_RCD"), marker)
+    await apb.write(REG["TIMING_SELECT"], 1)
+    await apb.write(REG["INT_ENABLE"], INT_COMMIT_DONE)
+    await apb.write(REG["INT_STATUS"], INT_COMMIT_DONE)
+    START_LOG.clear()
+    await RisingEdge(dut.pclk_i)
+    dut.rst_mem_ni.value = 0
+    dut.rst_link_ni.value = 0
+    await ClockCycles(dut.clk_mem_i, 5)
+    trace = CommitTrace(dut)
+    await ClockCycles(dut.clk_mem_i, HOLD_CYCLES)
+    assert await apb.write(REG["COMMIT"], 1 << 31 | 1 << GROUP_TIMING) == 0
+    await ClockCycles(dut.clk_mem_i, HOLD_CYCLES)
+    dut.rst_mem_ni.value = 1
+    dut.rst_link_ni.value = 1
+    await wait_for(dut, "init_start_o")
+    await Timer(second_ns + 1, unit="ns")
+    dut.rst_mem_ni.value = 0
+    await ClockCycles(dut.clk_mem_i, 6)
+    dut.rst_mem_ni.value = 1
+    if register_ns is not None:
+        while cfg(dut).timing(0)[0] != marker:
+            await RisingEdge(dut.clk_mem_i)
+            await ReadOnly()
+        await Timer(register_ns, unit="ns")
+        await register_reset(dut)
+    status = await wait_idle(apb)
+    idle = trace.cycle
+    await ClockCycles(dut.clk_mem_i, 10)
+    trace.stop()
+    return trace, idle, status
+
+
+def check_commit_trace(trace, idle, status, marker, where, answer_seen=True):
+    """Checks one commit beside datapath resets against the commit rules and returns its case:
+    "live" when it was applied after the last table had started, "first image" when the image
+    loaded before that table held it, and "copy behind" when the committed copy behind that
+    image was applied as a commit once traffic ran."""
+    assert (status >> 4) & 3 == RESULT_APPLIED, f"{where}: STATUS {status:#x}"
+    assert trace.traffic is not None and idle > trace.traffic, \
+        f"{where}: COMMIT_BUSY low by cycle {idle}, traffic from {trace.traffic}"
+    if answer_seen:
+        assert trace.irq is not None and trace.irq > trace.traffic, \
+            f"{where}: COMMIT_DONE at {trace.irq}, traffic from {trace.traffic}"
+    # A window after the start of traffic is a step of the image that answers the commit, so
+    # the answer comes only once it has closed, after the window length of the specification
+    live = [window for window in trace.windows if window[0] > trace.traffic]
+    for opened, closed, previous, new in live:
+        assert closed is not None, \
+            f"{where}: COMMIT_BUSY low by {idle} while the window opened at {opened} is still open"
+        assert closed - opened == window_cycles(previous, new), \
+            f"{where}: window of {closed - opened} cycles"
+        assert idle > closed and (not answer_seen or trace.irq > closed), \
+            f"{where}: COMMIT_DONE at {trace.irq} and COMMIT_BUSY low by {idle}, window {opened} to {closed}"
+    view = cfg(trace.dut)
+    assert view.sc(0, "timing_window") == 0 and view.timing(0)[0] == marker and \
+        view.timing(0, prev=True)[0] == marker, f"{where}: set B is not alone in force"
+    held_first = bool(START_LOG) and START_LOG[-1][1] == marker
+    if held_first and live:
+        assert len(live) == 1 and live[0][2] == live[0][3] and live[0][3][0] == marker, \
+            f"{where}: the committed copy must swap set B for itself: {live}"
+        return "copy behind"
+    if held_first:
+        return "first image"
+    assert live and live[0][2][0] != marker and live[0][3][0] == marker, \
+        f"{where}: a commit applied after the table must open a window to set B"
+    return "live"
+
+
+@cocotb.test()
+async def held_answer_behind_copy(dut):
+    """A COMMIT of a new timing set written while the datapath is held in reset, and a second
+    reset of the memory domain during the table of the bring-up behind it. At some offsets of
+    that reset the image of the commit, marked as holding a commit not yet answered, is the
+    first image after it, and the committed copy arrives behind it. The copy is then applied
+    as a commit once traffic runs: its timing step swaps set B for itself, so a window opens
+    with both sets equal, and the commit is answered only once the window has closed. An
+    answer held from the first image and sent when traffic starts would end COMMIT_BUSY and
+    raise COMMIT_DONE inside the window. A register reset after set B is in force again must
+    leave COMMIT_RESULT at 1 whether it aborts the copy or comes after it, because the
+    commit is in force."""
+    apb = await start(dut)
+    await wait_for(dut, "traffic_en_o")
+    INIT["lag"] = 100
+    marker = 40
+    cases = {}
+    for second_ns in range(24, 84, 8):
+        marker += 1
+        trace, idle, status = await commit_then_second_reset(dut, apb, marker, second_ns)
+        case = check_commit_trace(trace, idle, status, marker, f"second reset {second_ns} ns into the table")
+        cases.setdefault(case, []).append(second_ns)
+    dut._log.info("second reset offsets by case: %s", cases)
+    assert "copy behind" in cases, f"no offset had the committed copy behind the first image: {cases}"
+    copy_applied = []
+    offsets = range(2, 82, 4)
+    for register_ns in offsets:
+        marker += 1
+        trace, idle, status = await commit_then_second_reset(dut, apb, marker, cases["copy behind"][0],
+                                                             register_ns)
+        case = check_commit_trace(trace, idle, status, marker, f"register reset {register_ns} ns after set B",
+                                  answer_seen=False)
+        assert case != "live", f"register reset {register_ns} ns after set B: the commit was not in the first image"
+        if case == "copy behind":
+            copy_applied.append(register_ns)
+    dut._log.info("register reset offsets with the copy applied: %s", copy_applied)
+    assert copy_applied and len(copy_applied) < len(offsets), \
+        f"the register resets must start before the copy is taken and end after it: {copy_applied}"
+    INIT["lag"] = 5
+
+
 @cocotb.test()
 async def sub_channel_commit_survives_reset(dut):
     """The committed copy is kept per sub-channel, so a datapath reset brings back a set
@@ -907,3 +1071,4 @@ def test_cfg():
     here = Path(__file__).resolve().parent
     run_sim(name="unit_cfg", toplevel="tb_cfg", test_module="test_cfg", test_dir=here,
             filelists=["cfg.f"], sources=[here / "tb_cfg.sv"], seed=1)
+
