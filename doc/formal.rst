@@ -334,6 +334,11 @@ What is left out
   ``held_answer_behind_copy`` produces a commit that is answered by the
   committed copy behind it, with and without a register reset that aborts
   the copy.
+* The neighbour rule that no image arrives while an answer waits does not
+  hold for the register block. After a register reset beside a datapath
+  reset it can send the committed copy while the answer sent again has not
+  been taken, and the sequencer then replaces that answer (README.md, Known
+  issues). The proof assumes the rule and so cannot see this.
 * Timing limits of 8 tCK and more, wait limits above 3, a commit that runs
   past cycle 22 (one that names every group, for example), a second live
   commit and a live commit after a later datapath reset are reached only in

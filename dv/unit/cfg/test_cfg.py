@@ -6,9 +6,11 @@ the interface specification (Registers, Live reconfiguration). The testbench
 plays the maintenance unit: it reports the refresh rate, the out ranks and the
 end of setup after a programmable lag."""
 
+import os
 from pathlib import Path
 
 import cocotb
+import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 
@@ -1067,8 +1069,106 @@ async def counters_and_logs(dut):
     assert int(dut.irq_o.value) == 0, f"INT_STATUS {after:#x} INT_ENABLE {enable:#x}"
 
 
+# Cases that break the commit rules. They run only in test_cfg_known, where each is an
+# expected failure listed in the known issues of README.md.
+KNOWN_FAILING = bool(os.environ.get("CFG_KNOWN_FAILING"))
+
+
+async def commit_then_register_reset(dut, apb, marker, register_ns):
+    """Writes set B with T_RCD = marker, resets the datapath and writes COMMIT for group 0
+    14 ns after the reset has ended. register_ns after that write the register domain is
+    reset. Returns STATUS once COMMIT_BUSY is low."""
+    await apb.write(0x180 + 4 * TIMING_NAMES.index("T_RCD"), marker)
+    await apb.write(REG["TIMING_SELECT"], 1)
+    await RisingEdge(dut.pclk_i)
+    dut.rst_mem_ni.value = 0
+    dut.rst_link_ni.value = 0
+    await ClockCycles(dut.clk_mem_i, 5)
+    await RisingEdge(dut.pclk_i)
+    dut.rst_mem_ni.value = 1
+    dut.rst_link_ni.value = 1
+    await Timer(14, unit="ns")
+    assert await apb.write(REG["COMMIT"], 1 << 31 | 1 << GROUP_TIMING) == 0
+    if register_ns:
+        await Timer(register_ns, unit="ns")
+    await register_reset(dut)
+    status = await wait_idle(apb, limit=1000)
+    await ClockCycles(dut.clk_mem_i, 400)
+    return status
+
+
+def check_result(dut, status, marker, where):
+    """COMMIT_RESULT 1 means the commit is in force, 0 or 2 that nothing of it is."""
+    result = (status >> 4) & 3
+    in_force = cfg(dut).timing(0)[0] == marker
+    assert result in (RESULT_NONE, RESULT_APPLIED, RESULT_ABORTED), f"{where}: STATUS {status:#x}"
+    assert (result == RESULT_APPLIED) == in_force, f"{where}: COMMIT_RESULT {result}, commit in force {in_force}"
+
+
+@cocotb.test(skip=not KNOWN_FAILING)
+async def register_reset_beside_datapath_reset(dut):
+    """A COMMIT written just after a datapath reset and a register reset right behind the
+    write. COMMIT_RESULT reads 1 although set B is not in force, where the commit rules allow
+    only 1 with set B in force, or 0 or 2 without it."""
+    apb = await start(dut)
+    await wait_for(dut, "traffic_en_o")
+    INIT["lag"] = 300
+    status = await commit_then_register_reset(dut, apb, 41, 0)
+    check_result(dut, status, 41, "register reset right behind the COMMIT write")
+    INIT["lag"] = 5
+
+
+@cocotb.test(skip=not KNOWN_FAILING)
+async def answer_replaced_while_waiting(dut):
+    """The case above, and then the same with the register reset 5 ns after the write. The
+    register block sends the committed copy again while the answer that the sequencer sent
+    again after the register reset has not been taken, and the sequencer replaces that
+    answer, so its own assertion a_answer_stable fails and stops the simulation."""
+    apb = await start(dut)
+    await wait_for(dut, "traffic_en_o")
+    INIT["lag"] = 300
+    await commit_then_register_reset(dut, apb, 41, 0)
+    status = await commit_then_register_reset(dut, apb, 42, 5)
+    check_result(dut, status, 42, "register reset 5 ns behind the COMMIT write")
+    INIT["lag"] = 5
+
+
+@cocotb.test(skip=not KNOWN_FAILING)
+async def second_reset_early_in_table(dut):
+    """The commit of held_answer_behind_copy with the second reset 2 to 14 ns into the
+    table, every second commit after start. COMMIT_BUSY falls before traffic runs, with
+    COMMIT_RESULT 0 and COMMIT_DONE set, although the commit is in force afterwards."""
+    apb = await start(dut)
+    await wait_for(dut, "traffic_en_o")
+    INIT["lag"] = 100
+    marker = 40
+    for second_ns in (2, 6, 10, 14):
+        for offset in (24, second_ns):
+            marker += 1
+            trace, idle, status = await commit_then_second_reset(dut, apb, marker, offset)
+            check_commit_trace(trace, idle, status, marker, f"second reset {offset} ns into the table")
+    INIT["lag"] = 5
+
+
 def test_cfg():
     here = Path(__file__).resolve().parent
     run_sim(name="unit_cfg", toplevel="tb_cfg", test_module="test_cfg", test_dir=here,
             filelists=["cfg.f"], sources=[here / "tb_cfg.sv"], seed=1)
 
+
+KNOWN = {
+    "register_reset_beside_datapath_reset": "COMMIT_RESULT 1 after a COMMIT lost with a register reset "
+                                            "just after a datapath reset",
+    "answer_replaced_while_waiting": "the sequencer replaces an answer that waits for the register domain",
+    "second_reset_early_in_table": "a second datapath reset early in the table ends COMMIT_BUSY with "
+                                   "COMMIT_RESULT 0",
+}
+
+
+@pytest.mark.parametrize("testcase", [pytest.param(name, marks=pytest.mark.xfail(strict=True, reason=reason))
+                                      for name, reason in KNOWN.items()])
+def test_cfg_known(testcase):
+    here = Path(__file__).resolve().parent
+    run_sim(name="unit_cfg", toplevel="tb_cfg", test_module="test_cfg", test_dir=here,
+            filelists=["cfg.f"], sources=[here / "tb_cfg.sv"], seed=1, testcase=testcase,
+            extra_env={"CFG_KNOWN_FAILING": "1"})
