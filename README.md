@@ -167,27 +167,27 @@ simulation stopped there fails its test with a message that names the bound
 
 ### CI time
 
-The `.ci/run` of this version ran on 21 December 2026 on a clean clone with
-an empty HOME, on the eight cores of a machine that the timing run of a
-whole-design synthesis and a layout shared. Every check passed: `make test`
-(338 tests passed and `single_bank_stream` failed as expected), `make
-figures`, `make coverage`, `make lint`, `make elab`, `make formal` (six
-tasks) and `make mutants-ci` (24 killed, 5 proved equivalent, M009 survived
-as waived). The times are those that `make ci` printed.
+Two `.ci/run` of one version (the merge of the scheduler test of a burst
+waiting beside a granted offer) ran on 21 December 2026 on clean clones with an
+empty HOME. Every check passed in both: `make test` (340 tests passed,
+`single_bank_stream` and `test_pktdec_two_lanes` failed as expected), `make
+figures`, `make coverage`, `make lint`, `make elab`, `make formal` (six tasks)
+and `make mutants-ci` (24 killed, 5 proved equivalent, M009 survived as
+waived). The first had the eight cores of an otherwise idle machine. The
+second was held to two cores with `taskset -c 0,1`, while a layout and unit
+tests ran on the other six. The times are those that `make ci` printed, and
+the whole `.ci/run` took two to four seconds more than `make ci`.
 
-| Part | Wall s | CPU s |
-|---|---|---|
-| `make ci` in all | 2,035 | 11,991 |
-| `make test` | 2,031 | 8,180 |
-| `make test`: model builds | 1,091 | 3,870 |
-| `make test`: test runs | 940 | 4,285 |
-| `make mutants-ci`, beside the tests | 1,987 | 2,955 |
-| `make formal`, beside | 557 | 408 |
-| `make elab`, beside | 644 | 291 |
-| `make lint`, beside | 409 | 154 |
-
-This version has not been run through `.ci/run` on an idle machine or on
-two cores, so the time CI takes there is not known (Known issues).
+| Part | Eight cores, wall s | Eight cores, CPU s | Two cores, wall s | Two cores, CPU s |
+|---|---|---|---|---|
+| `make ci` in all | 762 | 5,316 | 2,667 | 5,295 |
+| `make test` | 760 | 3,622 | 2,666 | 3,449 |
+| `make test`: model builds | 438 | 1,673 | 1,494 | 1,692 |
+| `make test`: test runs | 322 | 1,925 | 1,172 | 1,745 |
+| `make mutants-ci`, beside the tests | 744 | 1,320 | 2,590 | 1,438 |
+| `make formal`, beside | 200 | 174 | 745 | 190 |
+| `make elab`, beside | 236 | 120 | 808 | 127 |
+| `make lint`, beside | 176 | 78 | 727 | 89 |
 
 Every model is built with only its ports public, because with every signal
 public and writable Verilator evaluates all logic that reads such a signal on
@@ -233,7 +233,6 @@ built or a weakness that was found, with its reason.
 | Second datapath reset early in the table ends a commit with result 0 | A `COMMIT` written while the datapath is held in reset, followed by a second reset of the memory domain 2 to 14 ns after the table of the next bring-up has started, ends `COMMIT_BUSY` before traffic runs with `COMMIT_RESULT` 0 and `COMMIT_DONE` set, although the commit is in force afterwards. It happens to every second commit after a reset of both domains (those whose ticket returns to 0), and not when the second reset comes 24 ns or more into the table. `test_cfg_known[second_reset_early_in_table]` is an expected failure. |
 | A request sent before a return commit is not held to status 5 | The specification lets such a request wait in the block past the exit refresh, so the tests accept either answer in class order, and wait for the answers to requests sent before the window opened before they write `COMMIT`. |
 | Upstream link has no margin at the read figure | In the random-read bandwidth run the upstream link was busy in 100.0% of its cycles. The read target is met, but a higher read rate could not be returned. |
-| CI time on an idle machine not measured | The `.ci/run` of 21 December 2026 on two cores of a shared machine took 5,680 s and 11,107 CPU s (Running, CI time), but its five eqy proofs stopped at once on a fault of the planted-fault tool (fixed since), so it failed. The proofs (1,819 CPU s, run alone afterwards) and the function split of the model builds came after it, so the two-core figure of this version (5,800 to 6,000 s) and the eight-core one (1,300 to 1,600 s) are estimates from CPU seconds. A `.ci/run` of this version's RTL on eight cores, shared with a whole-design synthesis, a layout and a second CI run (load 15 to 30), took 3,013 s and 13,212 CPU s (`make test` 3,008 s with model builds of 2,042 s, `make mutants-ci` 2,998 s: 24 killed, 5 equivalent, M009 waived), so no eight-core figure on an idle machine exists. The `.ci/run` of the landed version on eight cores, shared with the timing run of a whole-design synthesis and a layout, passed every check in 2,035 s and 11,991 CPU s (`make test` 2,031 s, `make mutants-ci` 1,987 s). |
 | Testbenches see only listed internal signals | Every model is built with only its ports public, because a public writable signal made Verilator evaluate all logic that reads it on every call of the model. A testbench that reads a signal below its top module fails to find it unless the signal is listed in `READ_SIGNALS` of `dv/common/lmb_runner.py`, and `LMB_PUBLIC_ALL=1` builds with every signal public for probing by hand. |
 | Top-level tests have no simulated-time bound | `dv/common/lmb_budget.py` bounds the unit tests only. A hung top-level test is stopped by its own cycle watchdog, or else by the CPU bound of its simulation (doc/flow.rst, Bounds of a test), which for `test_scrub` is 1,265 CPU s, so a hang there costs about 20 minutes of one core before the test fails. |
 | Gate-level and model targets bounded by wall time | `make gls`, `make gate-rtl` and `make xcheck` stop after `GATE_TIMEOUT` (3,600 s) of wall time and `make model` after 300 s, so on a loaded machine a run that would pass can fail. Such a stop is a failure, never a pass. |
