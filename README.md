@@ -250,5 +250,5 @@ built or a weakness that was found, with its reason.
 | Reduced layouts miss full-size fan-out | At layout size a limit bit of `lmb_timing` drives 16 bank trackers instead of 64, so a reduced layout does not show every full-size path. |
 | Gate-level checks not run on lmb_top | `make gls` and `make xcheck` pass and fail as they should on unit netlists (five `lmb_refresh` unit tests pass on its netlist and fail with one flop input tied), but neither has run on the whole design. The full netlist needs about 38 GB in Verilator and 19 GB to compile in Icarus, from the cost per cell measured on units, over the 12 GB limit of the targets. `make synth-gate` now builds a reduced `lmb_top` (8 slots, 16 read tags, 8 initialization entries, ports and address map unchanged), and `make gate-rtl` passes `random_data` on the RTL at those sizes, but the reduced netlist has not been synthesized yet, because the machine was taken by whole-design synthesis runs. It is expected at over 520,000 cells, about 7 GB for the Icarus compile and 14 GB for Verilator, so `make gls` needs a smaller build still, with one sub-channel or fewer bank groups, which the testbench would have to follow. |
 | Gate-level checks are functional only | Both simulators ignore the delays of the ASAP7 cell models, and an X reported by `make xcheck` must be traced to its flop, because a gate passes an X that its other inputs would mask. |
-| One burst chain at a time | A pick that issues beside a running chain does not start a chain of its own, and when a maintenance offer is granted and the chain may use only the offer's slot, no column issues in that cycle. The cover property `c_column_waits_for_offer` of the issue stage, which marks that cycle, was never hit in `make ci`. |
+| One burst chain at a time | A pick that issues beside a running chain does not start a chain of its own, and when a maintenance offer is granted and the chain may use only the offer's slot, no column issues in that cycle. The cover property `c_column_waits_for_offer` of the issue stage marks that cycle. The scheduler unit test `test_column_waits_for_offer` reaches it (10 hits in the coverage of `make ci`) with T_PPD raised to 10, and checks that the waiting read's bursts all issue in order. |
 | Water marks at the reduced gate-level size | At the 8 slots of `make synth-gate` both water-mark reset values are cut to 8, so a write drain lasts one cycle. The reduced size of `lmb_phyif` (one sub-channel) is lint-checked only and was never simulated, while those of `lmb_rdret` and `lmb_pktdec` run their unit tests. |
