@@ -132,18 +132,23 @@ def table(results):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--pnr", type=Path, default=ROOT / "build" / "pnr",
-                        help="work folder of make pnr")
+    parser.add_argument("--pnr", type=Path, action="append",
+                        help="work folder of make pnr, once per folder when the units were laid "
+                             "out in several (default build/pnr)")
     parser.add_argument("--doc", type=Path, default=ROOT / "doc" / "physical.rst")
     parser.add_argument("--platform", default="asap7")
     parser.add_argument("--variant", default="base")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
+    folders = args.pnr or [ROOT / "build" / "pnr"]
     results, failures = [], []
     for unit in args.units:
+        # The first folder that holds a run of the unit
+        found = [folder for folder in folders
+                 if (folder / "logs" / args.platform / unit / args.variant).is_dir()]
         try:
-            results.append(unit_result(args.pnr, args.platform, args.variant, unit))
+            results.append(unit_result((found or folders)[0], args.platform, args.variant, unit))
         except ReportError as error:
             failures.append(f"{unit}: {error}")
 
