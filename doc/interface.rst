@@ -537,6 +537,17 @@ A RD sent in tCK *T* is answered by the DRAM on the beats from
 ``phy_rd_en_o`` on exactly those beats. The PHY returns the beats on
 ``phy_rd_data_i`` with ``phy_rd_valid_i``, in order, after a fixed delay of at
 least one memory cycle; the block relies only on the order and the valid bits.
+
+The delay also has an upper bound. The last beat of a RD sent in tCK *T*
+must be on ``phy_rd_data_i`` by memory cycle ``T div 4 + 2 * D - 3``, where *D*
+is the number of RDs that the read capture of a sub-channel holds (64). So the
+block supports up to 125 memory cycles from a RD to its last beat. The bound
+relies on the column commands of a sub-channel being at least 8 tCK apart,
+which the block keeps. At the largest CL of 120 tCK, a BL16 RD sent in tCK
+phase 2 has its last beat on ``phy_rd_en_o`` 32 memory cycles after the RD,
+which leaves a PHY delay of at most 93 memory cycles. A longer delay is not
+supported.
+
 A WR sent in tCK *T* takes its data on the beats from ``2 * (T + CWL)``, where
 the block drives ``phy_wr_en_o``, ``phy_wr_data_o`` and ``phy_wr_mask_o``. CL and
 CWL are registers (``LAT``) and CWL must be at least 28 tCK.

@@ -502,9 +502,8 @@ on the changed RTL.
   tags alone (``SLOTS=32``) had left 146,216 cells. The RD queue of the
   capture had a fixed depth of 64. It now takes ``RD_CAPTURE_DEPTH`` from
   ``lmb_pkg``, which ``LMB_LAYOUT_CAPTURE_DEPTH`` lowers. With column
-  commands at least two memory cycles apart, 32 entries were meant to cover
-  a read latency of 64 memory cycles, but the unit tests show them one RD
-  short at that latency (see below).
+  commands at least two memory cycles apart, 32 entries cover a read latency
+  of 64 memory cycles at the ports of the unit (see below).
 - ``lmb_pktdec`` scales with the flit width and its read lanes. The lane
   count is now set by ``LMB_LAYOUT_READ_LANES``, and the two assertions of
   ``lmb_pktdec_rd`` that spelled out four lanes check that the valid lanes
@@ -573,14 +572,11 @@ test.
 
 The layout build of ``lmb_rdret`` runs the unit tests of ``dv/unit/rdret``,
 all but the link throughput (``test_rdret_layout``, doc/rdret.rst), and
-passes every one but the test that holds a capture at the depth of its RD
-queue. With an RD every two
-memory cycles and each last beat 63 memory cycles after its RD, a read
-latency of 64 cycles counting the RD's own, the 32-entry queue overflows,
-although only 32 RDs are unanswered at the ports. With the last beat 62
-cycles after the RD it held them. The 64-entry queue of the full size
-behaves the same, holding its RDs at 126 cycles and overflowing at 127, so
-that test is an expected failure at both sizes.
+passes every one. With an RD every two memory cycles and each last beat 63
+memory cycles after its RD, a read latency of 64 cycles counting the RD's
+own, the 32-entry queue holds the 32 RDs unanswered at the ports
+(``test_rdret_layout_at_depth``). The RD queue had needed one entry more,
+because a full queue did not take a RD in the cycle that freed an entry.
 
 Neither unit has been laid out at these counts. ``lmb_rdret`` is above the
 60,000 cells that took 18 GB, and ``lmb_pktdec`` just below. A smaller top

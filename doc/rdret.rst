@@ -23,8 +23,8 @@ Capture and correction
 
 Each sub-channel has its own capture (``lmb_rdret_capture``). Every RD on
 ``cmd_i[sc]`` pushes its tag, first sector, burst length and DRAM address
-into a 64-entry queue, which covers every read that can be in flight up to
-the largest CL. The returned beats are handled in three stages:
+into a 64-entry queue (``RD_CAPTURE_DEPTH``). The returned beats are handled
+in three stages:
 
 #. The valid beats of the cycle are packed to the bottom, because a burst can
    start at any beat.
@@ -36,6 +36,21 @@ the largest CL. The returned beats are handled in three stages:
 The first sector of a BL16 burst waits for the second, and the burst leaves
 as one entry with both sectors, the tag, the first sector index and one
 poison flag for an uncorrectable beat in either sector.
+
+A RD takes its entry in the cycle after the RD, and the entry is freed in the
+cycle after the last beat, when the second stage pairs the beat's sector. A
+full queue takes a new RD in a cycle that frees an entry, so after every
+cycle the queue holds just the RDs that were unanswered at the unit's ports
+in that cycle, counted from the cycle of the RD to that of its last beat.
+Column commands of a sub-channel are at least two memory cycles apart, so a
+queue of depth *D* serves any read whose last beat reaches ``rd_beats_i`` at
+most 2 x *D* - 1 memory cycles after its RD on ``cmd_i``, 127 at full size.
+The PHY interface registers the command on its way to CA and the read data
+on its way here, which makes this the bound of 2 x *D* - 3 memory cycles
+from a RD on the CA pins to its last beat from the PHY, given in the
+interface specification (Timing of the PHY ports). The room assertion of the
+queue, ``a_rd_room``, fires at a RD that finds the queue full with no entry
+freed in its cycle, which only a longer delay can cause.
 
 The decoder follows the syndrome table of the interface specification. A
 flipped data bit is corrected. A flipped check bit leaves the data alone and
@@ -261,7 +276,9 @@ error (8,210 cases), including the outcome flags and the corrected data.
 edges never meet). A stand-in for admission and the scheduler sends tag
 records, issues RD commands at least 8 tCK apart, places the encoded beats at
 ``2 * (T + CL)`` plus a PHY delay with single and double bit errors injected,
-sends forwards and completions, and frees tags on ``tag_free_o``. On the link
+sends forwards and completions, and frees tags on ``tag_free_o``. Here *T* is
+the tCK of the RD on ``cmd_i``, so the delay also covers the two registers of
+the PHY interface and is two memory cycles longer than the PHY's own. On the link
 side a Python parser, written from the interface specification, splits the
 payloads into packets and checks the head fields, ``head_offset``, the
 message padding, the length, the fill words, and each response's ID, kind,
@@ -316,8 +333,12 @@ the addresses of the bursts that had errors.
      - the same with a PHY delay of 2 x depth - 32 memory cycles, so that
        each RD's last beat comes 2 x depth - 1 cycles after it (a read
        latency of 64 memory cycles at 32 entries, counting the RD's own)
-     - as many RDs unanswered as the queue has entries; an expected failure
-       (see below)
+     - as many RDs unanswered as the queue has entries in at least half of
+       the cycles, and never more
+   * - ``rd_queue_past_depth``
+     - the same with a PHY delay of 2 x depth - 31 memory cycles, one past
+       the bound
+     - the run stops on ``a_rd_room`` of a capture (see below)
 
 The testbench takes the sub-channel count, the tag count and the depth of
 the capture's RD queue from the ``LMB_LAYOUT_*`` defines of its build, as
@@ -329,15 +350,14 @@ Makefile (one sub-channel, 16 tags and 32 entries), all but
 to fill the link. With one sub-channel ``error_storm`` doubles its error
 rates per beat, so that errors come as often per memory cycle as with two.
 
-``rd_queue_at_depth`` runs on its own at both sizes (``test_rdret_at_depth``
-and ``test_rdret_layout_at_depth``) and is marked as an expected failure.
-It stops on the room assertion of a capture's RD queue (``a_rd_room``) at
-the RD that follows the first depth RDs, 130.9 ns into the test at layout
-size and 247.3 ns at full size. The first RD has had its last beat in the
-cycle before, so no more RDs are unanswered at the ports than the queue has
-entries. ``rd_queue_near_depth`` passes at both sizes. In a separate run
-with each last beat 2 x depth - 2 cycles after its RD, which leaves depth
-RDs unanswered in every second cycle, both sizes passed as well.
+``rd_queue_at_depth`` and ``rd_queue_past_depth`` share one node at each
+size (``test_rdret_at_depth`` and ``test_rdret_layout_at_depth``). The node
+passes when the first case passes and the second fails with ``a_rd_room``
+in its log. Past the bound, the RD that follows the first depth RDs comes in
+the cycle of the first RD's last beat, so depth + 1 RDs are unanswered, and
+the assertion stops the run there, 130.9 ns into the test at layout size
+and 247.3 ns at full size. The two cases show that the queue holds exactly
+its depth.
 
 ``test_rdret_ecc_limit.py`` runs BL16 reads at the full bus rate on both
 sub-channels with a single-bit error in every beat (``corrected_beyond_limit``)

@@ -2,10 +2,11 @@
 `include "lmb_assert.svh"
 
 module lmb_fifo #(
-    parameter  int unsigned WIDTH = 8,
-    parameter  int unsigned DEPTH = 4,
-    localparam int unsigned CNT_W = $clog2(DEPTH + 1),
-    localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned WIDTH          = 8,
+    parameter  int unsigned DEPTH          = 4,
+    parameter  bit          POP_MAKES_ROOM = 1'b0,
+    localparam int unsigned CNT_W          = $clog2(DEPTH + 1),
+    localparam int unsigned PTR_W          = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -21,14 +22,24 @@ module lmb_fifo #(
   logic [DEPTH-1:0][WIDTH-1:0] mem_q;
   logic [PTR_W-1:0] wr_ptr_q, rd_ptr_q;
   logic [CNT_W-1:0] count_q;
-  logic push, pop;
+  logic push, pop, full;
 
-  assign in_ready_o = (count_q != CNT_W'(DEPTH));
+  assign full = (count_q == CNT_W'(DEPTH));
   assign out_valid_o = (count_q != '0);
   assign out_data_o = mem_q[rd_ptr_q];
   assign count_o = count_q;
-  assign push = in_valid_i && in_ready_o;
   assign pop = out_valid_o && out_ready_i;
+
+  // A full FIFO that pops may take a push in the same cycle. The push is then
+  // not gated, so that it waits on nothing of the read side, and a writer that
+  // pushes without room is caught by the overflow check only.
+  if (POP_MAKES_ROOM) begin : g_pop_makes_room
+    assign in_ready_o = !full || pop;
+    assign push = in_valid_i;
+  end else begin : g_full_refuses
+    assign in_ready_o = !full;
+    assign push = in_valid_i && in_ready_o;
+  end
 
   function automatic logic [PTR_W-1:0] next_ptr(logic [PTR_W-1:0] ptr);
     return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;

@@ -74,10 +74,14 @@ module lmb_rdret_capture
     end
   end
 
+  // The head leaves in the cycle after its last beat, and a RD of that cycle
+  // may take its entry. The queue then needs one entry per RD from its
+  // command to its last beat, and no more.
   /* verilator lint_off PINCONNECTEMPTY */
   lmb_fifo #(
-      .WIDTH($bits(rd_cmd_t)),
-      .DEPTH(RD_DEPTH)
+      .WIDTH         ($bits(rd_cmd_t)),
+      .DEPTH         (RD_DEPTH),
+      .POP_MAKES_ROOM(1'b1)
   ) u_reads (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

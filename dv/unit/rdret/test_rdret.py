@@ -540,24 +540,27 @@ async def scrub_reads(dut):
     assert all(n > 5 for n in bench.scrub_stats.values()), bench.scrub_stats
 
 
-def hold_config(unanswered):
+def hold_config(unanswered, last_beat=None):
     """BL16 reads on every sub-channel with an RD every two memory cycles in slot 0, CL at the
     largest value of LAT, and the PHY delay that keeps this many RDs of a sub-channel between
-    their command and the cycle of their last beat in every cycle."""
-    last_beat = 2 * unanswered - 1
+    their command and the cycle of their last beat in every cycle, or in every second cycle
+    with the last beat a cycle earlier."""
+    last_beat = last_beat or 2 * unanswered - 1
     phy_delay = last_beat - (2 * LAT_CL_MAX + 15) // 8
     return dict(BASE, sizes=[8], read_rate=1.0, fwd_rate=0.0, cpl_rate=0.1, issue_rate=1.0, slot=0,
                 cl=LAT_CL_MAX, phy_delay=phy_delay, rsp_ready_rate=1.0)
 
 
-async def hold_unanswered(dut, seed, unanswered, cycles):
-    bench = await run(dut, seed, hold_config(unanswered), cycles)
+async def hold_unanswered(dut, seed, unanswered, cycles, last_beat=None):
+    bench = await run(dut, seed, hold_config(unanswered, last_beat), cycles)
+    # The largest count comes in every cycle, or in every second one with the earlier last beat
+    least = cycles // 2 if last_beat is None else cycles // 4
     for sc in range(NUM_SC):
         counts = bench.unanswered_cycles[sc]
         dut._log.info("sub-channel %d: memory cycles per count of unanswered RDs %s", sc,
                       dict(sorted(counts.items())))
         assert max(counts) == unanswered, f"sub-channel {sc}: up to {max(counts)} unanswered RDs"
-        assert counts[unanswered] >= cycles // 2, \
+        assert counts[unanswered] >= least, \
             f"sub-channel {sc}: {unanswered} unanswered RDs in only {counts[unanswered]} cycles"
 
 
@@ -574,8 +577,12 @@ async def rd_queue_at_depth(dut):
     await hold_unanswered(dut, SEEDS["rdret_rd_queue_at_depth"], CAPTURE_DEPTH, 1500)
 
 
-class RdQueueOverflow(Exception):
-    """rd_queue_at_depth stopped on the room check of a capture's RD queue."""
+@cocotb.test()
+async def rd_queue_past_depth(dut):
+    # The last beat a cycle past the bound, 2 x depth cycles after its RD, leaves one RD more
+    # than the RD queue holds in every second cycle. The capture's room check must stop it.
+    await hold_unanswered(dut, SEEDS["rdret_rd_queue_past_depth"], CAPTURE_DEPTH + 1, 1500,
+                          last_beat=2 * CAPTURE_DEPTH)
 
 
 # Every case runs at full size and at the layout size of make pnr, but link_throughput, whose
@@ -584,9 +591,6 @@ FULL_SIZE_TESTS = ["random_mix", "no_response_held_back", "full_bus_reads",
                    "small_reads_backpressure", "error_storm", "link_throughput",
                    "reset_mid_traffic", "scrub_reads", "rd_queue_near_depth"]
 LAYOUT_TESTS = [name for name in FULL_SIZE_TESTS if name != "link_throughput"]
-AT_DEPTH_REASON = ("with an RD every two memory cycles and the last beat of each 2 x depth - 1 "
-                   "cycles after it, the RD queue of a capture overflows, although no more RDs are "
-                   "unanswered at the ports than it has entries")
 
 
 def run_rdret(name, defines=None, testcase=None):
@@ -598,20 +602,6 @@ def run_rdret(name, defines=None, testcase=None):
             extra_env={"RDRET_DEFINES": " ".join(f"{key}={value}" for key, value in defines.items())})
 
 
-def run_at_depth(name, defines=None):
-    """rd_queue_at_depth, which counts as the expected failure only when a capture's room
-    check stopped it."""
-    from lmb_runner import node_log
-    try:
-        run_rdret(name, defines, testcase="rd_queue_at_depth")
-    except (AssertionError, RuntimeError) as error:
-        log = node_log()
-        text = log.read_text(errors="replace") if log and log.exists() else ""
-        if "u_capture.a_rd_room" not in text:
-            raise
-        raise RdQueueOverflow(str(error)) from error
-
-
 def layout_sizes():
     from lmb_runner import layout_defines
     return layout_defines("lmb_rdret")
@@ -621,9 +611,19 @@ def test_rdret():
     run_rdret("unit_rdret", testcase=FULL_SIZE_TESTS)
 
 
-@pytest.mark.xfail(strict=True, raises=RdQueueOverflow, reason=AT_DEPTH_REASON)
-def test_rdret_at_depth():
-    run_at_depth("unit_rdret")
+def run_depth_limit(name, defines, capfd):
+    """rd_queue_at_depth passes, and rd_queue_past_depth stops on the room check of a capture's
+    RD queue. Both share the build, so they run in one node."""
+    run_rdret(name, defines, testcase="rd_queue_at_depth")
+    capfd.readouterr()
+    with pytest.raises((AssertionError, RuntimeError)):
+        run_rdret(name, defines, testcase="rd_queue_past_depth")
+    out = capfd.readouterr()
+    assert "u_capture.a_rd_room" in out.out + out.err
+
+
+def test_rdret_at_depth(capfd):
+    run_depth_limit("unit_rdret", None, capfd)
 
 
 # The build that make pnr lays out, with the defines of PNR_SIZES_lmb_rdret
@@ -631,6 +631,5 @@ def test_rdret_layout():
     run_rdret("unit_rdret_layout", layout_sizes(), testcase=LAYOUT_TESTS)
 
 
-@pytest.mark.xfail(strict=True, raises=RdQueueOverflow, reason=AT_DEPTH_REASON)
-def test_rdret_layout_at_depth():
-    run_at_depth("unit_rdret_layout", layout_sizes())
+def test_rdret_layout_at_depth(capfd):
+    run_depth_limit("unit_rdret_layout", layout_sizes(), capfd)

@@ -245,7 +245,7 @@ built or a weakness that was found, with its reason.
 | Mode write after self-refresh exit in 2x mode | The specification makes the mode write the first command after SRX, so no refresh can pair the counts first, and the 2x refresh counts can be odd at that write. The DDR5 pairing rule was not checked for this case. |
 | Layout finished for one unit only | The full-size `lmb_refresh` of this version (15,069 cells) is laid out with every net routed, no DRC violation and positive slack at both corners (setup +69.3 ps WC, hold +4.9 ps BC; doc/physical.rst, Layout results). The full-size `lmb_link` (31,437 cells, earlier sources) passed placement, clock tree synthesis and global routing with the port delays taken from the register clock pins (doc/physical.rst, Constraints), and was stopped 70% through the first detailed-routing iteration with 2,914 violations left, because its 12 GB of memory were needed by other builds. No other unit has been laid out to the end. |
 | Two units too large to lay out at their layout sizes | Measured with `make pnr-cells`, `lmb_rdret` has 79,269 standard cells and 32 macros at one sub-channel, 8 slots and a 32-entry RD queue, and `lmb_pktdec` 58,272 at two read lanes, against about 40,000 for a unit layout. The packer, the two data crossings and the read capture of `lmb_rdret` do not scale with any package size, and neither do the write-class aligner and decoder of `lmb_pktdec`, so neither unit has been laid out. A smaller top, such as the link-domain half of `lmb_rdret` (reassembly and packer, 38,568 cells), has not been tried. `lmb_cfg` is at 44,457 cells and `lmb_phyif` at 26,936. |
-| RD queue of the read capture one RD short at twice its depth | The layout build of `lmb_rdret` (one sub-channel, 16 tags, 32-entry RD queue) passes the unit tests in `test_rdret_layout`, which leaves out only the link-throughput case, but 32 entries do not cover the read latency of 64 memory cycles they were sized for. With 256-byte reads whose RDs come every two memory cycles in slot 0, CL 120 and a PHY delay of 32 memory cycles, each last beat comes 63 cycles after its RD and 32 RDs are unanswered at the ports, and the capture stops on its assertion `a_rd_room` at the 33rd RD instead of returning every read as the testbench's model expects. The full-size queue of 64 fails the same way at 127 cycles (PHY delay 96). `rd_queue_at_depth` is an expected failure at both sizes (`test_rdret_at_depth`, `test_rdret_layout_at_depth`). With the last beat 62 or 126 cycles after the RD, both sizes passed in a separate run, and `rd_queue_near_depth` passes with two RDs fewer. |
+| PHY read delay bound checked in the unit only | The interface specification bounds the time from a RD on CA to its last beat on `phy_rd_data_i` at 2 x 64 - 3 = 125 memory cycles, a PHY delay of at most 93 at CL 120 (doc/interface.rst, Timing of the PHY ports). The read capture's unit tests hold each RD queue at its depth, with every last beat 2 x depth - 1 cycles after its RD at the unit's ports, and stop on `a_rd_room` one cycle past it, at both sizes (`test_rdret_at_depth`, `test_rdret_layout_at_depth`). The top-level testbench returns read beats after a fixed PHY delay of two memory cycles, so the two cycles that the PHY interface adds, and the bound at the PHY ports, are not exercised by any top-level test. |
 | Reduced layouts miss full-size fan-out | At layout size a limit bit of `lmb_timing` drives 16 bank trackers instead of 64, so a reduced layout does not show every full-size path. |
 | Gate-level checks not run on lmb_top | `make gls` and `make xcheck` pass and fail as they should on unit netlists (five `lmb_refresh` unit tests pass on its netlist and fail with one flop input tied), but neither has run on the whole design. The full netlist needs about 38 GB in Verilator and 19 GB to compile in Icarus, from the cost per cell measured on units, over the 12 GB limit of the targets. `make synth-gate` now builds a reduced `lmb_top` (8 slots, 16 read tags, 8 initialization entries, ports and address map unchanged), and `make gate-rtl` passes `random_data` on the RTL at those sizes, but the reduced netlist has not been synthesized yet, because the machine was taken by whole-design synthesis runs. It is expected at over 520,000 cells, about 7 GB for the Icarus compile and 14 GB for Verilator, so `make gls` needs a smaller build still, with one sub-channel or fewer bank groups, which the testbench would have to follow. |
 | Gate-level checks are functional only | Both simulators ignore the delays of the ASAP7 cell models, and an X reported by `make xcheck` must be traced to its flop, because a gate passes an X that its other inputs would mask. |
