@@ -33,7 +33,9 @@ beats. It holds admission, queues, scheduler, timing, refresh, the write
 buffer, read capture and the PHY interface. The register domain runs the APB
 slave. Every crossing is an asynchronous FIFO with Gray-coded pointers or a
 held-data handshake, and both are built on one synchronizer wrapper
-(``lmb_sync``).
+(``lmb_sync``). The word of a held-data handshake keeps no reset, because a
+source reset under a request can still let the destination see its valid
+cycle, and the word must not change under it.
 
 The link and memory domains reset together. Either reset input holds both in
 reset, so a reset always loses every request in flight and the DRAM is

@@ -192,7 +192,8 @@ and the initialization table, and plays each image as the rules state it:
 
 * An image settles for five memory cycles, its arrival included. A
   register-domain reset in any of them aborts it, and it is answered 2 in
-  the next cycle with nothing applied.
+  the next cycle with nothing applied. A settled image waits while an
+  answer has not been taken, and goes on in the cycle after it is taken.
 * The first image after a datapath reset is loaded whole in the cycle after
   it has settled, with the window closed and both sets equal, and answered
   1 at once, or once traffic runs if it carries a commit not yet answered.
@@ -232,10 +233,11 @@ and the initialization table, and plays each image as the rules state it:
   image leaves an answer of an applied image that has not gone out yet as
   it is.
 
-The neighbours follow these rules. An image arrives only when none is open
-and no answer waits, a whole image only while ``full_req_o`` is high, and
-its wait limit is at most ``WAIT_MAX``. ``init_done_i`` is low until the
-table has started and high from setup on. Datapath and register-domain
+The neighbours follow these rules. An image arrives only when none is open,
+and it may arrive while an answer waits, as it does from the register block
+after a register reset. A whole image arrives only while ``full_req_o`` is
+high, and its wait limit is at most ``WAIT_MAX``. ``init_done_i`` is low
+until the table has started and high from setup on. Datapath and register-domain
 resets, ``done_ready_i``, ``link_ready_i`` and the rank states are free, so
 the maintenance unit may report any rate and any out ranks at any time.
 
@@ -289,11 +291,12 @@ The bounded task stops at depth 22, because every further step costs a large
 share of the whole run. Traffic starts at cycle 12 at the earliest, and a
 second image taken during bring-up applies its timing set from cycle 14.
 Within depth 22 the cover task reaches a window of four cycles, a retirement
-that times out after its wait and an applied retirement (steps 18 to 20). A
-commit that names every group and waits for nothing is answered at cycle 23 at
-the earliest, and one with the longest window and both waits at their longest
-at cycle 29, so neither is reached, nor is a second live commit or a live
-commit after a later datapath reset.
+that times out after its wait and an applied retirement (steps 18 to 20),
+and a settled image that waits for an answer (step 13). A commit that names
+every group and waits for nothing is answered at cycle 23 at the earliest,
+and one with the longest window and both waits at their longest at cycle 29,
+so neither is reached, nor is a second live commit or a live commit after a
+later datapath reset.
 
 .. list-table::
    :header-rows: 1
@@ -304,11 +307,11 @@ commit after a later datapath reset.
      - Result
    * - ``cfg_seq bmc``
      - bounded, depth 22
-     - Pass, in 61 s and 62 CPU s (``make formal`` of the two ``cfg_seq``
-       tasks alone, on a machine with little other load)
+     - Pass, in 81 s and 83 CPU s (``make formal`` of the two ``cfg_seq``
+       tasks alone, on a machine shared with a synthesis run)
    * - ``cfg_seq cover``
      - cover, depth 22
-     - Every cover reached within depth 22, in 20 s and 23 CPU s (the same
+     - Every cover reached within depth 22, in 25 s and 28 CPU s (the same
        run)
 
 What is left out
@@ -333,12 +336,11 @@ What is left out
   top-level review test covers the rest. The unit test
   ``held_answer_behind_copy`` produces a commit that is answered by the
   committed copy behind it, with and without a register reset that aborts
-  the copy.
-* The neighbour rule that no image arrives while an answer waits does not
-  hold for the register block. After a register reset beside a datapath
-  reset it can send the committed copy while the answer sent again has not
-  been taken, and the sequencer then replaces that answer (README.md, Known
-  issues). The proof assumes the rule and so cannot see this.
+  the copy. Three more cover the register side and the answer crossing
+  beside two resets: the committed copy sent after a register reset, which
+  must not answer for the commit lost with it, an image sent while the
+  answer sent again waits, and a second datapath reset under the handshake
+  of an answer.
 * Timing limits of 8 tCK and more, wait limits above 3, a commit that runs
   past cycle 22 (one that names every group, for example), a second live
   commit and a live commit after a later datapath reset are reached only in
@@ -373,6 +375,8 @@ when they are too rare.
        timing limits up to 4,095 tCK and wait limits from 0 to 40,
        register-domain resets in the settle time, datapath resets, random
        ready inputs and rank states that follow the settings after random
-       delays, one in five longer than 120 cycles. Counts applied, aborted
-       and timed-out images, time-outs with a limit of 0, windows, held
-       answers released, cycles with traffic and datapath resets.
+       delays, one in five longer than 120 cycles. Images also arrive while
+       an answer waits. Counts applied, aborted and timed-out images,
+       time-outs with a limit of 0, windows, held answers released, cycles
+       with traffic, datapath resets and images sent while an answer
+       waits.

@@ -1191,7 +1191,9 @@ the memory domain at most two register clock cycles plus three memory cycles
 after the register clock edge that completes the ``COMMIT`` write. It settles
 there for five memory cycles, so that a register reset under the handshake
 can abort it, and then the sequencer applies the named groups one after
-another in the order below. Each group is applied to all of its
+another in the order below. An image that has settled while the previous
+answer has not yet been taken by the register domain, as after a register
+reset, waits for it (see `Commits`_). Each group is applied to all of its
 sub-channels in one memory cycle, so no unit ever acts on part of a group.
 The next group starts in the memory cycle after the previous one is
 complete, and the commit is answered when the last one is. A commit that

@@ -166,6 +166,13 @@ the write done before that edge, for example on the falling edge of the
 access cycle, and resets the block at once has not written ``COMMIT``, so
 ``COMMIT_RESULT`` then still describes the commit before it.
 
+When a datapath reset comes after a register reset but before the first
+answer, the memory domain asks for the committed copy, which then holds the
+reset values and not the latest commit. The copy is therefore sent with the other ticket,
+so its answer reads 0 and the register ticket follows it. Only when no
+commit has been written since the last reset of both domains does the copy
+carry the register ticket, and its answer then reads 1.
+
 After a datapath reset the committed copy is applied and answered like a
 commit, so ``COMMIT_RESULT`` reads 1 once it is in force. ``COMMIT_DONE``
 is set only for the answer of a ``COMMIT`` write. A ``COMMIT`` written just
@@ -177,6 +184,11 @@ behind it before that answer has gone out, the copy is applied as a commit
 once traffic runs and its own answer is sent instead. If the copy is aborted
 by a register reset, the held answer is sent, because the commit is in
 force.
+
+The memory domain sends one answer at a time and never changes it before the
+register domain has taken it. An image that has settled while an answer is
+still waiting, such as the last answer sent again after a register reset,
+waits for it before it is applied and answered.
 
 Control and status
 ~~~~~~~~~~~~~~~~~~

@@ -325,7 +325,8 @@ module lmb_cfg_seq_formal
   assign named = (image_q.sc_mask == '0) ? '1 : image_q.sc_mask;
   assign step_group = group_of(step_q);
   assign step_fields = carried_by(step_group, named);
-  assign settled = open_q && !live_q && (age_q == 3'(SETTLE));
+  // A settled image waits while an answer has not been taken
+  assign settled = open_q && !live_q && (age_q == 3'(SETTLE)) && !done_q;
   assign wait_limit = (image_q.wait_limit == '0) ? WAIT_LIMIT_W'(1) : image_q.wait_limit;
   assign wait_over = (WAIT_LIMIT_W'(count_q) + 1'b1) == wait_limit;
 
@@ -552,13 +553,13 @@ module lmb_cfg_seq_formal
     end
   end
 
-  // Neighbours: one image at a time and none while an answer waits, a whole
-  // image only on request, limits within the reduced size, and the table
-  // done only between its start and the next datapath reset
+  // Neighbours: one image at a time, a whole image only on request, limits
+  // within the reduced size, and the table done only between its start and
+  // the next datapath reset
   logic xfer_legal, init_legal;
 
   assign xfer_legal = !xfer_valid_i ||
-      (!open_q && !done_valid_o && (!xfer_i.full || full_req_o) &&
+      (!open_q && (!xfer_i.full || full_req_o) &&
        (32'(xfer_i.wait_limit) <= WAIT_MAX));
   assign init_legal = ((boot_q != BOOT_COPY && boot_q != BOOT_LINK) || !init_done_i) &&
       ((boot_q != BOOT_SETUP && boot_q != BOOT_RUN) || init_done_i);
@@ -656,6 +657,7 @@ module lmb_cfg_seq_formal
       cover (reg_rst_ni && !reg_up_q && !open_q && !xfer_valid_i && !held_q &&
                         answer_q.result != COMMIT_NONE && boot_q == BOOT_RUN);
       c_held : cover (held_q && boot_q == BOOT_RUN && !open_q && !xfer_valid_i);
+      c_settled_waits : cover (open_q && !live_q && age_q == 3'(SETTLE) && done_q && !aborted_q);
     end
   end
 

@@ -17,6 +17,7 @@ BOUNDS_US = [
     ("test_cfg.slow_rank_within_bound", 400),
     ("test_cfg.register_reset_sweep", 100),
     ("test_cfg.held_answer_behind_copy", 70),
+    ("test_cfg.second_reset_early_in_table", 25),
     ("test_cfg.*", 10),
     ("test_cfg_twins.*", 250),
     ("test_link.*", 20),

@@ -485,18 +485,25 @@ module lmb_cfg_regs
   // register reset an answer with another ticket means that the latest commit
   // never reached the memory domain, and the ticket follows the memory domain
   // again.
-  logic full_wait_q;
+  logic full_wait_q, commit_made_q, full_ticket;
 
   assign answer_matches = commit_done_i && !commit_go && (busy_q || resync_q || full_wait_q) &&
       (commit_answer_i.ticket == ticket_q);
   assign answer_stale = commit_done_i && !commit_go && (commit_answer_i.ticket != ticket_q) &&
       resync_q && !busy_q;
 
+  // After a register reset the committed copy no longer holds the latest commit, so a
+  // full image sent before the first answer carries the other ticket and is answered
+  // as lost. Without a commit since the ticket was cleared there is nothing to lose.
+  assign full_ticket = ticket_q ^ (resync_q && commit_made_q);
+
   always_ff @(posedge clk_i or negedge ticket_rst_ni) begin
     if (!ticket_rst_ni) begin
-      ticket_q <= 1'b0;
+      ticket_q      <= 1'b0;
+      commit_made_q <= 1'b0;
     end else if (commit_go) begin
-      ticket_q <= !ticket_q;
+      ticket_q      <= !ticket_q;
+      commit_made_q <= 1'b1;
     end else if (answer_stale) begin
       ticket_q <= commit_answer_i.ticket;
     end
@@ -540,7 +547,7 @@ module lmb_cfg_regs
         if (xfer_ready_i) sending_q <= 1'b0;
       end else if (pending_full_q && !commit_go) begin
         // A commit written in this cycle waits a cycle, so the image carries it and its ticket
-        xfer_q <= build_xfer(committed_q, '1, '0, commit_wait_q, ticket_q, 1'b1, busy_q);
+        xfer_q <= build_xfer(committed_q, '1, '0, commit_wait_q, full_ticket, 1'b1, busy_q);
         sending_q <= 1'b1;
         full_wait_q <= 1'b1;
         pending_full_q <= 1'b0;

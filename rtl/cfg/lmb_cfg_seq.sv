@@ -93,7 +93,7 @@ module lmb_cfg_seq
   end
 
   assign capture = xfer_valid_i && (step_q == STEP_IDLE);
-  assign settled = (step_q == STEP_SETTLE) && (settle_q == '0);
+  assign settled = (step_q == STEP_SETTLE) && (settle_q == '0) && !done_pending_q;
   assign whole   = settled && !reset_seen_q && (state_q == ST_REQUEST);
 
   always_comb begin
@@ -181,11 +181,15 @@ module lmb_cfg_seq
         end
       end
 
-      // Only a reset in the settle cycles can have touched the image
+      // Only a reset in the settle cycles can have touched the image. The image
+      // then waits while an answer is pending, such as the last one sent again
+      // after a register reset, because a pending answer never changes.
       STEP_SETTLE: begin
         if (settle_q != '0) begin
           settle_d = settle_q - 1'b1;
           if (!reg_rst_ni) reset_seen_d = 1'b1;
+        end else if (done_pending_q) begin
+          step_d = STEP_SETTLE;
         end else if (reset_seen_q) begin
           // An aborted copy leaves a held answer standing, because its commit is in force
           step_d = STEP_IDLE;

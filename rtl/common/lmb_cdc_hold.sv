@@ -16,23 +16,28 @@ module lmb_cdc_hold #(
     output logic [WIDTH-1:0] dst_data_o
 );
 
-  logic req_q, ack_in_src, req_in_dst, ack_q, req_seen_q;
+  logic req_q, ack_in_src, req_in_dst, ack_q, req_seen_q, take;
   logic [WIDTH-1:0] hold_q;
+
+  assign take = !req_q && !ack_in_src && src_valid_i;
+  assign src_ready_o = !req_q && !ack_in_src;
 
   // Source holds the word until the request has been answered
   always_ff @(posedge src_clk_i or negedge src_rst_ni) begin
     if (!src_rst_ni) begin
-      req_q  <= 1'b0;
-      hold_q <= '0;
-    end else if (!req_q && !ack_in_src && src_valid_i) begin
-      req_q  <= 1'b1;
-      hold_q <= src_data_i;
+      req_q <= 1'b0;
+    end else if (take) begin
+      req_q <= 1'b1;
     end else if (req_q && ack_in_src) begin
       req_q <= 1'b0;
     end
   end
 
-  assign src_ready_o = !req_q && !ack_in_src;
+  // The word keeps no reset. A source reset under a request can still let the
+  // destination see its valid cycle, and the word must not change under it.
+  always_ff @(posedge src_clk_i) begin
+    if (take) hold_q <= src_data_i;
+  end
 
   lmb_sync #(
       .WIDTH(1)

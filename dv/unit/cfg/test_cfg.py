@@ -6,11 +6,9 @@ the interface specification (Registers, Live reconfiguration). The testbench
 plays the maintenance unit: it reports the refresh rate, the out ranks and the
 end of setup after a programmable lag."""
 
-import os
 from pathlib import Path
 
 import cocotb
-import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 
@@ -1069,11 +1067,6 @@ async def counters_and_logs(dut):
     assert int(dut.irq_o.value) == 0, f"INT_STATUS {after:#x} INT_ENABLE {enable:#x}"
 
 
-# Cases that break the commit rules. They run only in test_cfg_known, where each is an
-# expected failure listed in the known issues of README.md.
-KNOWN_FAILING = bool(os.environ.get("CFG_KNOWN_FAILING"))
-
-
 async def commit_then_register_reset(dut, apb, marker, register_ns):
     """Writes set B with T_RCD = marker, resets the datapath and writes COMMIT for group 0
     14 ns after the reset has ended. register_ns after that write the register domain is
@@ -1105,11 +1098,12 @@ def check_result(dut, status, marker, where):
     assert (result == RESULT_APPLIED) == in_force, f"{where}: COMMIT_RESULT {result}, commit in force {in_force}"
 
 
-@cocotb.test(skip=not KNOWN_FAILING)
+@cocotb.test()
 async def register_reset_beside_datapath_reset(dut):
     """A COMMIT written just after a datapath reset and a register reset right behind the
-    write. COMMIT_RESULT reads 1 although set B is not in force, where the commit rules allow
-    only 1 with set B in force, or 0 or 2 without it."""
+    write. The committed copy that the memory side asks for after the register reset holds
+    the reset values and not the commit, so COMMIT_RESULT may read 1 only with set B in
+    force, and otherwise 0 or 2."""
     apb = await start(dut)
     await wait_for(dut, "traffic_en_o")
     INIT["lag"] = 300
@@ -1118,12 +1112,13 @@ async def register_reset_beside_datapath_reset(dut):
     INIT["lag"] = 5
 
 
-@cocotb.test(skip=not KNOWN_FAILING)
+@cocotb.test()
 async def answer_replaced_while_waiting(dut):
     """The case above, and then the same with the register reset 5 ns after the write. The
-    register block sends the committed copy again while the answer that the sequencer sent
-    again after the register reset has not been taken, and the sequencer replaces that
-    answer, so its own assertion a_answer_stable fails and stops the simulation."""
+    register block sends the committed copy while the answer that the sequencer sent again
+    after the register reset has not been taken. That answer must hold until it is taken
+    (the sequencer's assertion a_answer_stable), and COMMIT_RESULT must still agree with the
+    set in force."""
     apb = await start(dut)
     await wait_for(dut, "traffic_en_o")
     INIT["lag"] = 300
@@ -1133,11 +1128,13 @@ async def answer_replaced_while_waiting(dut):
     INIT["lag"] = 5
 
 
-@cocotb.test(skip=not KNOWN_FAILING)
+@cocotb.test()
 async def second_reset_early_in_table(dut):
     """The commit of held_answer_behind_copy with the second reset 2 to 14 ns into the
-    table, every second commit after start. COMMIT_BUSY falls before traffic runs, with
-    COMMIT_RESULT 0 and COMMIT_DONE set, although the commit is in force afterwards."""
+    table, where it cuts the handshake of the first image's answer. Each follows one at
+    24 ns, so the early resets meet both tickets. The cut handshake must not end the commit:
+    COMMIT_BUSY stays high until traffic runs, and the commit is then answered 1 and in
+    force."""
     apb = await start(dut)
     await wait_for(dut, "traffic_en_o")
     INIT["lag"] = 100
@@ -1155,20 +1152,3 @@ def test_cfg():
     run_sim(name="unit_cfg", toplevel="tb_cfg", test_module="test_cfg", test_dir=here,
             filelists=["cfg.f"], sources=[here / "tb_cfg.sv"], seed=1)
 
-
-KNOWN = {
-    "register_reset_beside_datapath_reset": "COMMIT_RESULT 1 after a COMMIT lost with a register reset "
-                                            "just after a datapath reset",
-    "answer_replaced_while_waiting": "the sequencer replaces an answer that waits for the register domain",
-    "second_reset_early_in_table": "a second datapath reset early in the table ends COMMIT_BUSY with "
-                                   "COMMIT_RESULT 0",
-}
-
-
-@pytest.mark.parametrize("testcase", [pytest.param(name, marks=pytest.mark.xfail(strict=True, reason=reason))
-                                      for name, reason in KNOWN.items()])
-def test_cfg_known(testcase):
-    here = Path(__file__).resolve().parent
-    run_sim(name="unit_cfg", toplevel="tb_cfg", test_module="test_cfg", test_dir=here,
-            filelists=["cfg.f"], sources=[here / "tb_cfg.sv"], seed=1, testcase=testcase,
-            extra_env={"CFG_KNOWN_FAILING": "1"})

@@ -69,7 +69,8 @@ def make_image(rng, width, full, ticket):
 
 @cocotb.test()
 async def random_commits(dut):
-    """Commits of random groups and sub-channels, with register resets in the settle time."""
+    """Commits of random groups and sub-channels, with register resets in the settle time and
+    images that arrive while an answer waits to be taken."""
     rng = random.Random(cocotb.RANDOM_SEED)
     width = len(dut.xfer_i)
     cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
@@ -82,7 +83,7 @@ async def random_commits(dut):
     dut.reg_rst_ni.value = 1
 
     stats = {"images": 0, "applied": 0, "aborted": 0, "timeouts": 0, "zero_timeouts": 0,
-             "windows": 0, "resends": 0, "held": 0, "traffic": 0, "resets": 0}
+             "windows": 0, "resends": 0, "held": 0, "traffic": 0, "resets": 0, "behind_answer": 0}
     image_limit = 0
     was_held = 0
     since_image = 0
@@ -123,10 +124,11 @@ async def random_commits(dut):
         reg_up = int(reg_reset_left == 0)
         dut.reg_rst_ni.value = reg_up
 
-        send = (not in_reset and int(dut.open_q.value) == 0 and not int(dut.done_valid_o.value)
-                and since_image > 1 and rng.random() < 0.2)
+        send = (not in_reset and int(dut.open_q.value) == 0 and since_image > 1
+                and rng.random() < 0.2)
         dut.xfer_valid_i.value = int(send)
         if send:
+            stats["behind_answer"] += int(dut.done_valid_o.value)
             full = int(dut.full_req_o.value) and rng.random() < 0.5
             ticket ^= 1
             dut.xfer_i.value, image_limit = make_image(rng, width, full, ticket)
@@ -198,6 +200,7 @@ async def random_commits(dut):
     assert stats["windows"] > 50, stats
     assert stats["traffic"] > 1000, stats
     assert stats["resets"] > 3, stats
+    assert stats["behind_answer"] > 20, stats
 
 
 def test_cfg_twins():

@@ -227,10 +227,8 @@ built or a weakness that was found, with its reason.
 | Commit time-out shown only through settings | Traffic cannot hold a rank, so `test_reconfig` commit_timeout_rate, commit_timeout_retire and commit_timeout_register_reset provoke the time-out with T_RFC as long as tREFI and `COMMIT_WAIT` at 3,000 memory cycles. The reset value of 65,536 is only read back. |
 | Latency behind maintenance judged with the held time excluded | `test_perf` latency judges every trial, and a trial whose read met a refresh or a wake-up has the time its rank was held excluded as the interface specification (Latency) states. That time is excluded as a whole, including the part of the read's own path through the block that overlaps it, so a slow restart after a refresh would be hidden unless it cost more than about 26 link cycles. Few trials meet a refresh (2 of 48 in a run of the test alone), and none meets a wake-up, because power-down is off in `test_perf`; the held-time rules for wake-ups are checked only by `test_perf_rules`. |
 | Commit figure is an upper bound | Neither event of the specification's commit count is visible at the ports, so `commit_latency` counts from the COMMIT write to the first command only the new set allows, or COMMIT_DONE if that is sooner. |
-| Commit-boundary proof bounded | `make formal` checks the sequencer against a model written from the commit rules, at every port, to depth 22 (61 s, 62 CPU s in `make formal` of its two tasks alone), at a reduced size (timing limits up to 7 tCK, wait limits up to 3). A commit that names every group, a second live commit and a live commit after a later datapath reset lie beyond that depth and are checked only by the Verilator twin of each property. The `COMMIT_WAIT` register and its crossing are covered by the lmb_cfg unit test only. |
-| Commit beside two resets answered 1 while not in force | A `COMMIT` written just after a datapath reset, with a register reset right behind the write, reads `COMMIT_RESULT` 1 although its settings are not in force (the register reset values are), where the commit rules allow only 0 or 2 then. `test_cfg_known[register_reset_beside_datapath_reset]` in `dv/unit/cfg` is an expected failure. |
-| Sequencer answer replaced while it waits | When the case above is followed by the same with the register reset 5 ns after the write, the register block sends the committed copy again while the answer that `lmb_cfg_seq` sent again after the register reset has not been taken, and the sequencer replaces that answer, so its assertion `a_answer_stable` fails. The commit-boundary proof assumes that no image arrives while an answer waits, so it cannot see this. `test_cfg_known[answer_replaced_while_waiting]` is an expected failure. |
-| Second datapath reset early in the table ends a commit with result 0 | A `COMMIT` written while the datapath is held in reset, followed by a second reset of the memory domain 2 to 14 ns after the table of the next bring-up has started, ends `COMMIT_BUSY` before traffic runs with `COMMIT_RESULT` 0 and `COMMIT_DONE` set, although the commit is in force afterwards. It happens to every second commit after a reset of both domains (those whose ticket returns to 0), and not when the second reset comes 24 ns or more into the table. `test_cfg_known[second_reset_early_in_table]` is an expected failure. |
+| Commit-boundary proof bounded | `make formal` checks the sequencer against a model written from the commit rules, at every port, to depth 22 (81 s, 83 CPU s in `make formal` of its two tasks alone, on a machine shared with a synthesis run), at a reduced size (timing limits up to 7 tCK, wait limits up to 3). A commit that names every group, a second live commit and a live commit after a later datapath reset lie beyond that depth and are checked only by the Verilator twin of each property. The `COMMIT_WAIT` register, the ticket and the crossings are covered by the lmb_cfg unit test only. |
+| A settled commit can wait for the register domain | An image that has settled while an answer is still pending waits until the register domain has taken that answer, so that a pending answer never changes. It happens after a register reset, when the last answer is sent again and the committed copy follows it. If the register domain is reset again and held there at that point, the commit is taken but applied only once the register domain has left reset, although the commit rules say it runs on without the register domain. The unit test `answer_replaced_while_waiting` and the twin `random_commits` reach the wait, but not with a long second register reset. |
 | A request sent before a return commit is not held to status 5 | The specification lets such a request wait in the block past the exit refresh, so the tests accept either answer in class order, and wait for the answers to requests sent before the window opened before they write `COMMIT`. |
 | Upstream link has no margin at the read figure | In the random-read bandwidth run the upstream link was busy in 100.0% of its cycles. The read target is met, but a higher read rate could not be returned. |
 | CI time on an idle machine not measured | The `.ci/run` of 21 December 2026 on two cores of a shared machine took 5,680 s and 11,107 CPU s (Running, CI time), but its five eqy proofs stopped at once on a fault of the planted-fault tool (fixed since), so it failed. The proofs (1,819 CPU s, run alone afterwards) and the function split of the model builds came after it, so the two-core figure of this version (5,800 to 6,000 s) and the eight-core one (1,300 to 1,600 s) are estimates from CPU seconds. A `.ci/run` of this version's RTL on eight cores, shared with a whole-design synthesis, a layout and a second CI run (load 15 to 30), took 3,013 s and 13,212 CPU s (`make test` 3,008 s with model builds of 2,042 s, `make mutants-ci` 2,998 s: 24 killed, 5 equivalent, M009 waived), so no eight-core figure on an idle machine exists. The `.ci/run` of the landed version on eight cores, shared with the timing run of a whole-design synthesis and a layout, passed every check in 2,035 s and 11,991 CPU s (`make test` 2,031 s, `make mutants-ci` 1,987 s). |
