@@ -368,6 +368,31 @@ The worst memory-clock path ends in ``lmb_admit``, from the tag table's
 blocked bits into the read-wait count of a new slot. Ports that feed a
 register straight are repaired for hold in layout in any case.
 
+Three units changed after that copy. The read decoder of ``lmb_pktdec`` keeps
+the byte where the next group starts instead of a half-word flag, the RD queue
+in the read capture of ``lmb_rdret`` takes a push in a cycle that frees its
+head, and ``lmb_cfg`` got three fixes of commits beside resets (in the
+sequencer, the register block and ``lmb_cdc_hold``). The whole design has not
+been synthesized again since. Each of the three units was synthesized alone on
+the landed sources with ``make synth SYNTH_TOPS=<unit>``, with the 30 % port
+delays at its ports, and meets its clocks at both corners.
+
+=============== =============== ======= ======================================================
+Unit            Copy taken      Cells   Worst setup slack at WC, ps
+=============== =============== ======= ======================================================
+``lmb_pktdec``  22:48:34 UTC    77,208  +329.4 on ``clk_link_i``, ``link_up_i`` to
+                                        ``u_wr/u_align/ring_pos_q[3]``; +498.5 in ``u_rd``
+``lmb_rdret``   23:28:38 UTC    158,404 +304.6 on ``clk_link_i``, ``rsp_ready_i`` to
+                                        ``u_packer/cq_count_q[4]``; +501.6 on ``clk_mem_i``
+                                        in ``g_sc[0].u_capture``
+``lmb_cfg``     23:42:16 UTC    81,715  +204.3 on ``pclk_i``, ``paddr_i[5]`` to ``prdata_o[6]``;
+                                        +721.9 on ``clk_mem_i``, +730.9 on ``clk_link_i``
+=============== =============== ======= ======================================================
+
+All three copies were taken on 21 December 2026. Hold is positive at both
+corners in all three, the smallest figure being +9.0 ps on ``clk_mem_i`` at
+BC in ``lmb_cfg``.
+
 The unit documents that give synthesis figures take them from the table above.
 A unit synthesized alone with ``make synth SYNTH_TOPS=<unit>`` sees the 30 %
 port delays instead of its neighbours, so its slack differs from that of the
