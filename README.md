@@ -113,7 +113,7 @@ RTL of this version.
 | 256-byte reads to one bank, data-bus occupancy | 57.2% (bursts of a request 12 tCK apart, requests 20 tCK apart; the DRAM allows 66.7%) | none; the test's floor of 63.3% is missed and listed | `make test`, `dv/top/test_perf.py` single_bank_stream |
 | Timing-set commit under full random-read load, memory cycles (upper bound of the specification's count) | 224 (window 182) | within 1,000 | `make test`, `dv/top/test_reconfig.py` commit_latency |
 | RTL line and branch coverage, whole suite of CI | 98.9% of lines, 98.7% of branches; every unit at 93.6% of lines and 95.9% of branches or more; every cover point of the test plan hit | at least 90% | `make ci` (`make test`, then `make coverage`, doc/coverage.rst) |
-| Whole design at the slow corner before layout, worst setup slack, ps (copy of 2026-12-21 17:34:02 UTC, the RTL of this version) | memory clock +50.4 (worst path inside lmb_admit; lmb_sched +478.1, lmb_timing +630.2), link clock +313.4, register clock +203.6; no failing endpoint; hold positive at both corners (smallest +3.1 at BC); 1,575,633 cells | 0 or more | `make synth` (doc/physical.rst, Whole design) |
+| Whole design at the slow corner before layout, worst setup slack, ps (copy of 2026-12-21 17:34:02 UTC) | memory clock +50.4 (worst path inside lmb_admit; lmb_sched +478.1, lmb_timing +630.2), link clock +313.4, register clock +203.6; no failing endpoint; hold positive at both corners (smallest +3.1 at BC); 1,575,633 cells. `lmb_pktdec`, `lmb_rdret` and `lmb_cfg` changed after that copy, and each meets its clocks when synthesized alone on the landed sources (smallest setup slack +204.3 ps, `lmb_cfg` on the register clock) | 0 or more | `make synth` (doc/physical.rst, Whole design) |
 
 ## Layout
 
@@ -212,7 +212,7 @@ built or a weakness that was found, with its reason.
 
 | Item | Reason |
 |---|---|
-| Whole design timed before layout only | `make synth` of this version's RTL (hierarchy kept, area script, timed after the flow's electrical repair) meets all three clocks at the slow corner with +50.4 ps on the memory clock, the smallest margin, on a path inside lmb_admit (doc/physical.rst, Whole design). The netlist is not sized for speed, wires are estimated from wire-load models, and no layout of the whole design exists, so the margin after placement and routing is not known. |
+| Whole design timed before layout only | `make synth` of the RTL before the last changes to `lmb_pktdec`, `lmb_rdret` and `lmb_cfg` (hierarchy kept, area script, timed after the flow's electrical repair) meets all three clocks at the slow corner with +50.4 ps on the memory clock, the smallest margin, on a path inside lmb_admit (doc/physical.rst, Whole design). The netlist is not sized for speed, wires are estimated from wire-load models, and no layout of the whole design exists, so the margin after placement and routing is not known. |
 | Whole design maps only with the ABC area script | With the speed script and a flattened design the final mapping of the whole design did not finish, so `syn/config.mk` keeps the hierarchy and uses the area script. The slack figures are thus of a netlist not sized for speed. |
 | Area | This version is 1,575,633 cells in `make synth` (lmb_queues 394,041, lmb_timing 318,288, lmb_sched 315,296, lmb_rdret 157,978). Past 40,000 cells, layout runs at reduced sizes (doc/physical.rst, Layout). |
 | Maintenance commands wait for the yield | The offers of lmb_refresh are registered, and the scheduler grants an offer only once the yield it registered from the previous cycle's offer keeps requests off the rank. A refresh, precharge, mode write or ZQ command therefore issues two memory cycles after the timing allows, or three when its rank has a command on `cmd_o` then. Power-down and self-refresh exit are not delayed. These delays were not measured again after the scheduler got its issue stage. |
