@@ -98,10 +98,10 @@ Each figure is a measurement of the make target named beside it, on the
 statement of work's targets. The tests print each figure as a `FIGURE` line
 and assert its target, and `make figures` collects the lines of the last
 `make test` into `build/figures.txt`. The figures of `make test` and `make
-ci` below are those of the `.ci/run` of this version on 21 December 2026, on a
-clean clone with an empty HOME, on eight cores shared with other builds, which
-passed every check. The whole-design figures are those of `make synth` on the
-RTL of this version.
+ci` below are those of the `.ci/run` of this version that started on 22
+December 2026 at 00:10 UTC, on a clean clone with an empty HOME, on eight cores
+that a layout shared, which passed every check. The whole-design figures are
+those of `make synth` on the copy named in the row.
 
 | Figure | Measured | Target | Measured by |
 |---|---|---|---|
@@ -112,7 +112,7 @@ RTL of this version.
 | Upstream link occupancy at the random-read figure | 100.0% (72.8% in the mix run) | none | `make test`, `dv/top/test_perf.py` bandwidth_read |
 | 256-byte reads to one bank, data-bus occupancy | 57.2% (bursts of a request 12 tCK apart, requests 20 tCK apart; the DRAM allows 66.7%) | none; the test's floor of 63.3% is missed and listed | `make test`, `dv/top/test_perf.py` single_bank_stream |
 | Timing-set commit under full random-read load, memory cycles (upper bound of the specification's count) | 224 (window 182) | within 1,000 | `make test`, `dv/top/test_reconfig.py` commit_latency |
-| RTL line and branch coverage, whole suite of CI | 98.9% of lines, 98.7% of branches; every unit at 93.6% of lines and 95.9% of branches or more; every cover point of the test plan hit | at least 90% | `make ci` (`make test`, then `make coverage`, doc/coverage.rst) |
+| RTL line and branch coverage, whole suite of CI | 98.9% of lines, 99.3% of branches; every unit at 93.4% of lines and 96.0% of branches or more; every cover point of the test plan and every RTL cover property hit | at least 90% | `make ci` (`make test`, then `make coverage`, doc/coverage.rst) |
 | Whole design at the slow corner before layout, worst setup slack, ps (copy of 2026-12-21 17:34:02 UTC) | memory clock +50.4 (worst path inside lmb_admit; lmb_sched +478.1, lmb_timing +630.2), link clock +313.4, register clock +203.6; no failing endpoint; hold positive at both corners (smallest +3.1 at BC); 1,575,633 cells. `lmb_pktdec`, `lmb_rdret` and `lmb_cfg` changed after that copy, and each meets its clocks when synthesized alone on the landed sources (smallest setup slack +204.3 ps, `lmb_cfg` on the register clock) | 0 or more | `make synth` (doc/physical.rst, Whole design) |
 
 ## Layout
@@ -188,6 +188,15 @@ the whole `.ci/run` took two to four seconds more than `make ci`.
 | `make formal`, beside | 200 | 174 | 745 | 190 |
 | `make elab`, beside | 236 | 120 | 808 | 127 |
 | `make lint`, beside | 176 | 78 | 727 | 89 |
+
+The `.ci/run` of this version, with the tests, fixes and tools that came after
+the two runs above, started on 22 December 2026 at 00:10 UTC on eight cores
+that a layout shared, and passed every check in 880 s. `make ci` printed 878 s
+and 5,515 CPU s (`make test` 876 s with model builds of 487 s, `make
+mutants-ci` 854 s with 24 killed, 5 proved equivalent and M009 survived as
+waived, `make formal` 263 s, `make elab` 266 s, `make lint` 206 s). `make
+test` ran 356 tests, and `single_bank_stream` failed as expected. This version
+has not been run on two cores.
 
 Every model is built with only its ports public, because with every signal
 public and writable Verilator evaluates all logic that reads such a signal on
