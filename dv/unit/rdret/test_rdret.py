@@ -423,14 +423,19 @@ async def run(dut, seed, cfg, cycles):
     return await check(dut, seed, cfg, cycles)
 
 
-async def check(dut, seed, cfg, cycles):
-    bench = Bench(dut, seed, cfg)
+async def play(dut, bench, cycles):
+    """Drive the memory side for the given cycles and wait until every response is out."""
     cocotb.start_soon(mem_loop(bench, cycles))
     cocotb.start_soon(link_loop(bench))
     limit = cycles + 4000
     while bench.mem_cycle < cycles or not bench.done():
         await RisingEdge(dut.clk_mem_i)
         assert bench.mem_cycle < limit, f"watchdog: {len(bench.expected)} responses missing"
+
+
+async def check(dut, seed, cfg, cycles):
+    bench = Bench(dut, seed, cfg)
+    await play(dut, bench, cycles)
     # ECC events leave one per cycle, so a backlog may still be draining
     for _ in range(20000):
         await RisingEdge(dut.clk_mem_i)

@@ -10,7 +10,7 @@ from cocotb.triggers import RisingEdge
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "secded"))
 
 from secded_model import CORRECTED, UNCORRECTABLE, decode  # noqa: E402
-from test_rdret import BASE, Bench, link_loop, mem_loop, reset, start_clocks  # noqa: E402
+from test_rdret import BASE, Bench, play, reset, start_clocks  # noqa: E402
 
 CASES = Path(__file__).resolve().parents[2] / "tests" / "cases" / "rdret_ecc_limit_seeds.json"
 PENDING_LIMIT = 4095
@@ -126,12 +126,7 @@ async def storm(dut, name, kind, cycles):
     await start_clocks(dut)
     await reset(dut)
     bench = EccBench(dut, seed_for(name), cfg)
-    cocotb.start_soon(mem_loop(bench, cycles))
-    cocotb.start_soon(link_loop(bench))
-    limit = cycles + 4000
-    while bench.mem_cycle < cycles or not bench.done():
-        await RisingEdge(dut.clk_mem_i)
-        assert bench.mem_cycle < limit, f"watchdog: {len(bench.expected)} responses missing"
+    await play(dut, bench, cycles)
     last_arrival = bench.arrivals[-1][0]
     while bench.mem_cycle < last_arrival + PENDING_LIMIT + EVENT_LATENCY + 200:
         await RisingEdge(dut.clk_mem_i)
