@@ -244,7 +244,7 @@ built or a weakness that was found, with its reason.
 | Top-level tests have no simulated-time bound | `dv/common/lmb_budget.py` bounds the unit tests only. A hung top-level test is stopped by its own cycle watchdog, or else by the CPU bound of its simulation (doc/flow.rst, Bounds of a test), which for `test_scrub` is 1,265 CPU s, so a hang there costs about 20 minutes of one core before the test fails. |
 | Gate-level and model targets bounded by wall time | `make gls`, `make gate-rtl` and `make xcheck` stop after `GATE_TIMEOUT` (3,600 s) of wall time and `make model` after 300 s, so on a loaded machine a run that would pass can fail. Such a stop is a failure, never a pass. |
 | Stress seeds only in regress | CI runs seeds 201 and 202 of `test_stress` while `make regress` runs the rest. Traffic now reaches a rank while it is retired or returned to service. |
-| ECC event counts are exact only up to 4,095 pending events | The memory side keeps two 12-bit pending counters; the logged address is that of the latest event of each kind. Past 4,095 the counters saturate and the events beyond are lost, as `test_rdret_ecc_limit` checks at the unit ports. |
+| ECC event counts are exact only up to 4,095 pending events | The memory side keeps two 12-bit pending counters; the logged address is that of the latest event of each kind. Past 4,095 the counters saturate and the events beyond are lost, as `test_rdret_ecc_limit` checks at the unit ports. The register counters `ERR_ECC_CE` and `ERR_ECC_UE` were not run past that limit. |
 | Link proofs are bounded | The replay-buffer properties hold to depths 16 to 30 (`make formal`); a full buffer and sequence wrap are reached only in simulation. |
 | Murphi models are cut down | The link model's default run has one flit in flight, and a run with two did not finish in ten minutes. The hazard model leaves out IDs, errors, several blocks and the second sub-channel (doc/link_model.rst, doc/hazard_model.rst). |
 | Planted fault M009 waived | The reset value of free `lmb_queues_wrq` entries can be seen only across the queues and the scheduler, which masks invalid entries, so no test can see it, and an eqy proof on earlier sources did not finish. It is the only waiver. |
@@ -254,6 +254,9 @@ built or a weakness that was found, with its reason.
 | Layout finished for one unit only | The full-size `lmb_refresh` of this version (15,069 cells) is laid out with every net routed, no DRC violation and positive slack at both corners (setup +69.3 ps WC, hold +4.9 ps BC; doc/physical.rst, Layout results). The full-size `lmb_link` (31,437 cells, earlier sources) passed placement, clock tree synthesis and global routing with the port delays taken from the register clock pins (doc/physical.rst, Constraints), and was stopped 70% through the first detailed-routing iteration with 2,914 violations left, because its 12 GB of memory were needed by other builds. No other unit has been laid out to the end. |
 | Two units too large to lay out at their layout sizes | Measured with `make pnr-cells`, `lmb_rdret` has 79,269 standard cells and 32 macros at one sub-channel, 8 slots and a 32-entry RD queue, and `lmb_pktdec` 58,272 at two read lanes, against about 40,000 for a unit layout. The packer, the two data crossings and the read capture of `lmb_rdret` do not scale with any package size, and neither do the write-class aligner and decoder of `lmb_pktdec`, so neither unit has been laid out. A smaller top, such as the link-domain half of `lmb_rdret` (reassembly and packer, 38,568 cells), has not been tried. `lmb_cfg` is at 44,457 cells and `lmb_phyif` at 26,936. |
 | PHY read delay bound checked in the unit only | The interface specification bounds the time from a RD on CA to its last beat on `phy_rd_data_i` at 2 x 64 - 3 = 125 memory cycles, a PHY delay of at most 93 at CL 120 (doc/interface.rst, Timing of the PHY ports). The read capture's unit tests hold each RD queue at its depth, with every last beat 2 x depth - 1 cycles after its RD at the unit's ports, and stop on `a_rd_room` one cycle past it, at both sizes (`test_rdret_at_depth`, `test_rdret_layout_at_depth`). The top-level testbench returns read beats after a fixed PHY delay of two memory cycles, so the two cycles that the PHY interface adds, and the bound at the PHY ports, are not exercised by any top-level test. |
+| Read decoder lane counts | The read decoder of `lmb_pktdec` accepts 2 to 7 read lanes, and `make test` runs 4 (shipped) and 2 (layout build) only. Three, five, six and seven lanes passed the unit tests once, outside the suite. The eqy proof that the changed decoder is equivalent at four lanes to the one before it was run once and is not kept in the repository. |
+| Read return layout node leaves out the link rate | `test_rdret_layout` runs every read return case but `link_throughput`, because one sub-channel cannot fill the link. The rdret nodes run explicit case lists, so a new case must be added to them to run. |
+| Two test runs in one tree share their build | Only the planted-fault tool takes a lock. Two `make test` or `make ci` runs in one tree share `build/logs`, the models and the coverage data, and `make test BUILD=<folder>` still builds the models in `build/`. |
 | Reduced layouts miss full-size fan-out | At layout size a limit bit of `lmb_timing` drives 16 bank trackers instead of 64, so a reduced layout does not show every full-size path. |
 | Gate-level checks not run on lmb_top | `make gls` and `make xcheck` pass and fail as they should on unit netlists (five `lmb_refresh` unit tests pass on its netlist and fail with one flop input tied), but neither has run on the whole design. The full netlist needs about 38 GB in Verilator and 19 GB to compile in Icarus, from the cost per cell measured on units, over the 12 GB limit of the targets. `make synth-gate` now builds a reduced `lmb_top` (8 slots, 16 read tags, 8 initialization entries, ports and address map unchanged), and `make gate-rtl` passes `random_data` on the RTL at those sizes, but the reduced netlist has not been synthesized yet, because the machine was taken by whole-design synthesis runs. It is expected at over 520,000 cells, about 7 GB for the Icarus compile and 14 GB for Verilator, so `make gls` needs a smaller build still, with one sub-channel or fewer bank groups, which the testbench would have to follow. |
 | Gate-level checks are functional only | Both simulators ignore the delays of the ASAP7 cell models, and an X reported by `make xcheck` must be traced to its flop, because a gate passes an X that its other inputs would mask. |
