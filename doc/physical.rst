@@ -721,9 +721,10 @@ detailed routing to free its memory for other builds.
 ``lmb_refresh`` at full size (source copy 2026-12-21 17:43:43 UTC, 15,069
 cells) was laid out with every net routed, no DRC violation and positive
 slack at both corners (setup +69.3 ps at WC, hold +4.9 ps at BC). Its
-reports were not kept, so it has no row in the table. The RTL of
-``lmb_refresh`` has not changed since that copy. No other unit has been laid
-out to the end.
+reports were not kept, so it has no row in the table. The files of
+``lmb_refresh`` have not changed since that copy, and ``lmb_pkg`` has only
+gained sizes that it does not use. No other unit has been laid out to the
+end.
 
 What has not been run
 ---------------------
