@@ -36,7 +36,11 @@ def ports_only(top, folder):
     config = folder / "ports.vlt"
     lines = ["`verilator_config"]
     lines += [f'public_flat_rw -module "{top}" -var "*{suffix}"' for suffix in ("_i", "_ni", "_o")]
-    config.write_text("\n".join(lines) + "\n")
+    text = "\n".join(lines) + "\n"
+    # Verilator rebuilds the model when the file is newer than its output, so an
+    # unchanged file is left alone
+    if not config.is_file() or config.read_text() != text:
+        config.write_text(text)
     return ["--no-public-flat-rw", str(config)]
 
 
