@@ -370,7 +370,7 @@ GATE_TIMEOUT ?= 3600
 GATE_MEMORY_GB ?= 12
 GATE_TIME := $(shell [ -x /usr/bin/time ] && echo '/usr/bin/time -f "%e s, %M KB peak"')
 
-.PHONY: gls xcheck xcheck-compile synth-gate gate-rtl
+.PHONY: gls xcheck xcheck-compile xcheck-selftest synth-gate gate-rtl
 
 $(TOP_NETLIST):
 	$(MAKE) --no-print-directory synth SYNTH_TOPS=lmb_top
@@ -431,3 +431,21 @@ xcheck: $(XCHECK_VVP)
 	if [ $$rc -eq 124 ]; then echo "xcheck: FAIL, stopped after $(GATE_TIMEOUT) s"; exit 1; fi; \
 	if [ $$rc -ne 0 ] || ! grep -q "^xcheck: PASS" $(GATE)/xcheck.log; then \
 	  echo "xcheck: FAIL, log in $(GATE)/xcheck.log"; exit 1; fi
+
+# Self-test of make xcheck, outside CI. In a copy of NETLIST the flop behind dram_reset_n_o
+# becomes a flop without reset, and make xcheck must then fail and name that output. The
+# copy, its simulation and its logs go to $(GATE)/selftest.
+XCHECK_SELFTEST := $(GATE)/selftest
+XCHECK_SELFTEST_NETLIST := $(XCHECK_SELFTEST)/lmb_top_no_reset.v
+
+xcheck-selftest: $(NETLIST)
+	@mkdir -p $(XCHECK_SELFTEST); rm -f $(XCHECK_SELFTEST)/xcheck.log
+	$(PYTHON) dv/gate/lmb_drop_reset.py --netlist $(NETLIST) --out $(XCHECK_SELFTEST_NETLIST) \
+	  --module lmb_phyif_init --register dram_reset_n_o
+	@if $(MAKE) --no-print-directory xcheck NETLIST=$(XCHECK_SELFTEST_NETLIST) GATE=$(XCHECK_SELFTEST); then \
+	  echo "xcheck-selftest: FAIL, make xcheck passed without the reset of dram_reset_n_o"; exit 1; fi; \
+	if grep -q "^xcheck: FAIL$$" $(XCHECK_SELFTEST)/xcheck.log && \
+	  grep -q "^xcheck: .* dram_reset_n_o unknown" $(XCHECK_SELFTEST)/xcheck.log; then \
+	  echo "xcheck-selftest: PASS, make xcheck failed and named dram_reset_n_o"; \
+	else echo "xcheck-selftest: FAIL, make xcheck did not name dram_reset_n_o, log in $(XCHECK_SELFTEST)/xcheck.log"; \
+	  exit 1; fi
