@@ -683,9 +683,12 @@ What has not been run
   routing (see `Layout results`_). The reduced sizes of ``lmb_rdret``,
   ``lmb_pktdec`` and ``lmb_phyif`` have not been synthesized, so their cell
   counts at layout size are not known.
-- The gate-level checks that sign-off also asks for (a top-level test on the
-  synthesized netlist and reset from X in Icarus), and the synthesis of the
-  reduced netlist they are meant to run on (see `Gate-level results`_).
+- A top-level test on any synthesized netlist of ``lmb_top`` (``make gls``),
+  and the X check of the full-size netlist. Only the reduced netlist of
+  `Reduced netlist`_ has been reset from X (see `Gate-level results`_). At
+  the costs of `Cost of the simulation`_, Icarus needs about 19 GB to compile
+  the full netlist and Verilator about 24 GB for the reduced one, and neither
+  fits the 24 GB of the machine beside its other jobs.
 
 OpenSTA warns (``STA-1111``) that a few XOR and XNOR arcs of the FF libraries
 have no match in the SS libraries, which come from an older release of the
@@ -728,6 +731,16 @@ of address space, and a run that hits either limit fails. ``make xcheck``
 compiles the simulation once per netlist, and ``make xcheck-compile`` runs
 only that compile, which needs about three times the memory of the run.
 
+``make xcheck-selftest`` shows that the X check can fail. It copies
+``NETLIST`` into ``build/gate/selftest`` with ``dv/gate/lmb_drop_reset.py``,
+which swaps the reset flop behind ``dram_reset_n_o`` in ``lmb_phyif_init``
+(``DFFASRHQNx1``) for the flop without reset (``DFFHQNx1``) on the same
+clock, data and output nets, and then runs ``make xcheck`` on the copy. The
+self-test passes only when that run fails and its log names
+``dram_reset_n_o``. The copy is rewritten only when it changes, so a second
+run reuses its compiled simulation. Like the two checks, the self-test is not
+part of ``make ci``.
+
 Reduced netlist
 ~~~~~~~~~~~~~~~
 
@@ -752,6 +765,11 @@ only fewer requests in flight. The sub-channels and bank groups stay at full
 size, because they change the PHY ports and the address map that the
 testbench programs. Like a reduced layout, ``make synth-gate`` lints the build
 at its sizes before it synthesizes it, and it stops at the Yosys netlist.
+
+On the source copy of 2026-12-21 22:22:03 UTC, ``make synth-gate`` wrote a
+netlist of 875,283 standard cells and 56 RAM macros. 48,565 of the cells are
+flops with reset and 45,362 flops without. Yosys ran for 1,018 s with a peak
+of 3.85 GB, and the whole target took 1,041 s with its lint.
 
 ``make gate-rtl`` runs the test of ``make gls`` (``GLS_MODULE``,
 ``GLS_TESTCASE``) on the RTL at the same sizes, so that a failure on the
@@ -878,14 +896,17 @@ the cell instances of each netlist. Both cost about the same per cell at
      -
      - 0.46 us per cycle
 
-The last whole-design run had 1,419,037 cells. At these rates Icarus would
-need about 19 GB to compile it and 7.7 GB to run it, at about 2.3 s per
-memory cycle, so the X check would run in about 15 minutes once compiled.
-Verilator would need about 38 GB to turn it into C++, and then 0.6 to 1.3 GB
-of C++ to compile. Neither fits in 12 GB, and Verilator does not fit in the
-24 GB of the machine. Even if it did, the cocotb run of ``lmb_refresh``
-advanced about 190 memory cycles a second, so at 123 times the cells a
-microsecond of ``random_data`` would take about 6 minutes.
+In ``make xcheck`` the reduced netlist of `Reduced netlist`_ (875,283 cells)
+came close to these rates. Its compile peaked at 10.7 GB, 12.2 KB per cell,
+and its run at 3.9 GB, 4.5 KB per cell (see `Gate-level results`_). The whole
+design of this version has 1,575,633 cells in ``make synth``. At the rates of
+the reduced netlist Icarus would need about 19 GB to compile it and 7 GB to
+run it. Verilator would need about 43 GB to turn it into C++, and about
+24 GB for the reduced netlist. Neither fits the 24 GB of the machine beside
+its other jobs, so ``make gls`` has not been tried on either netlist. Even if
+Verilator fitted, the cocotb run of ``lmb_refresh`` advanced about 190 memory
+cycles a second, so at 137 times the cells a microsecond of ``random_data``
+on the whole design would take about 7 minutes.
 
 We tried two ways to make Icarus smaller. Stripping the source attributes of
 the netlist changes nothing. Flattening the combinational cells into
@@ -900,23 +921,51 @@ statistics show 118 MB once the cell libraries and the netlist are parsed, and
 about 19 KB per cell more in the steps that copy each cell instance into the
 scopes of the design (inlining, linking and scoping).
 
-The reduced netlist of `Reduced netlist`_ keeps at full size the units that
-do not scale with its two defines. ``lmb_timing``, ``lmb_cfg``,
-``lmb_pktdec``, ``lmb_phyif``, ``lmb_link`` and ``lmb_refresh`` alone come to
-about 447,000 cells at the counts of `Layout`_, and the read captures and
-crossings of ``lmb_rdret`` to 77,000 more, so we expect well over 520,000
-cells. At the rates above that is about 7 GB for the Icarus compile, 2.8 GB
-for its run and 14 GB for Verilator, which is again over the 12 GB of
-``make gls``. A netlist that fits Verilator needs one sub-channel or fewer
-bank groups as well, and both change what the testbench sees (the PHY ports
-and the address map that it programs).
+The reduced netlist keeps at full size the units that do not scale with its
+two defines, which is why it is still 56 % of the whole design. A netlist
+that fits Verilator needs one sub-channel or fewer bank groups as well, and
+both change what the testbench sees (the PHY ports and the address map that
+it programs).
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-Runs of 2026-12-21 on the shared machine. The unit netlist is that of
-``make synth SYNTH_TOPS=lmb_refresh`` of the same sources. The runs of
-``make gate-rtl`` are of the RTL at the sizes of `Reduced netlist`_.
+Runs of 2026-12-21 on the shared machine. The X check and its self-test
+ran on the reduced netlist of ``lmb_top`` that ``make synth-gate`` wrote from
+the source copy of 22:22:03 UTC (875,283 cells, see `Reduced netlist`_), with
+``NETLIST=build/gate_synth/results/asap7/lmb_top/base/1_2_yosys.v`` and
+``GATE_MEMORY_GB=16``. Neither was tried at the default of 12 GB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Outcome
+   * - ``make xcheck``
+     - passes. 155 of the 167 control output bits that the testbench
+       counts are X before reset. The resets are released at 14,744 ps, and
+       no checked output is X or Z in the 795 clock cycles checked on the
+       three clocks from 16 to 272 memory cycles after the release.
+       ``ID`` reads ``4c4d4201`` and ``STATUS`` reads ``00000011``. The
+       compile took 70 s with a peak of 10.7 GB (10,688,964 KB), the run
+       160 s with a peak of 3.9 GB (3,911,284 KB) for 517 ns simulated.
+   * - ``make xcheck-selftest``
+     - passes. On the copy without the reset of ``dram_reset_n_o``,
+       ``make xcheck`` fails with that output X in the first three memory
+       cycles it checks (43,832 to 47,468 ps), and every other checked
+       output known. The compile of the copy took 84 s with a peak of
+       10.7 GB, the run 202 s with a peak of 3.9 GB.
+
+In the self-test the X lasts only three samples, until the initialization
+sequencer first writes the flop. Note that the check starts 16 memory cycles
+after the release, so a flop without reset that its logic loads with known
+values before then is not found.
+
+The earlier runs below are on a unit netlist and on the RTL. The unit
+netlist is that of ``make synth SYNTH_TOPS=lmb_refresh`` of the sources of
+those runs. The runs of ``make gate-rtl`` are of the RTL at the sizes of
+`Reduced netlist`_.
 
 .. list-table::
    :header-rows: 1
@@ -954,9 +1003,9 @@ assertion is stricter than the design. With 16 tags all of them can be busy
 while responses are held back. At full size that needs all 128 tags busy,
 and we have not checked whether a full-size run can reach it.
 
-Neither target has run on a netlist of ``lmb_top``. ``make synth-gate`` has
-not been run yet, because the machine was taken by whole-design synthesis
-runs, and at the rates of `Cost of the simulation`_ neither simulator fits
-the full design in 12 GB. So ``make xcheck`` has not yet reset any netlist of
-``lmb_top`` from X, and the release gate's two gate-level checks are not
-met.
+The X check shows that the reduced ``lmb_top`` leaves reset from X with
+every checked control output known. ``make gls`` has not run on any netlist
+of ``lmb_top``, and ``make xcheck`` has not run on the full-size netlist,
+because neither fits the machine (see `Cost of the simulation`_). The
+release gate's top-level test on the synthesized netlist is therefore not
+met, and its X check is met only at the reduced size.

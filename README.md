@@ -197,7 +197,8 @@ units at the reduced sizes of doc/physical.rst), `make pnr-table` the table of
 layout results in doc/physical.rst, `make gls` a top-level test on the
 synthesized netlist and `make xcheck` a reset of the netlist from X in Icarus.
 `make synth-gate` builds the reduced `lmb_top` netlist that these two can run
-on (doc/physical.rst, Gate-level checks).
+on, and `make xcheck-selftest` checks that `make xcheck` fails on a copy of a
+netlist with one reset removed (doc/physical.rst, Gate-level checks).
 
 ## Known issues
 
@@ -243,8 +244,8 @@ built or a weakness that was found, with its reason.
 | Two-lane layout build of lmb_pktdec misdecodes DELTA8 reads | At `LMB_LAYOUT_READ_LANES=2` a group of two DELTA8 messages is 10 bytes long and ends inside a half word, where the read decoder cannot start the next group, so DELTA8 read packets of three or more messages are decoded wrongly. `test_pktdec_two_lanes` runs the unit tests on that build and is an expected failure (4 of 9 cases fail). The shipped four-lane build is not affected, and a one-lane build must not be used (16 groups against a group FIFO of 8). |
 | Reduced rdret build never simulated | The unit testbench of `lmb_rdret` is written for two sub-channels and 128 tags, so the layout build (one sub-channel, 16 tags, 32-entry RD queue) is lint-checked and synthesized only. That 32 entries suffice rests on column commands being at least two memory cycles apart. |
 | Reduced layouts miss full-size fan-out | At layout size a limit bit of `lmb_timing` drives 16 bank trackers instead of 64, so a reduced layout does not show every full-size path. |
-| Gate-level checks not run on lmb_top | `make gls` and `make xcheck` pass and fail as they should on unit netlists (five `lmb_refresh` unit tests pass on its netlist and fail with one flop input tied), but neither has run on the whole design. The full netlist needs about 38 GB in Verilator and 19 GB to compile in Icarus, from the cost per cell measured on units, over the 12 GB limit of the targets. `make synth-gate` now builds a reduced `lmb_top` (8 slots, 16 read tags, 8 initialization entries, ports and address map unchanged), and `make gate-rtl` passes `random_data` on the RTL at those sizes, but the reduced netlist has not been synthesized yet, because the machine was taken by whole-design synthesis runs. It is expected at over 520,000 cells, about 7 GB for the Icarus compile and 14 GB for Verilator, so `make gls` needs a smaller build still, with one sub-channel or fewer bank groups, which the testbench would have to follow. |
-| Gate-level checks are functional only | Both simulators ignore the delays of the ASAP7 cell models, and an X reported by `make xcheck` must be traced to its flop, because a gate passes an X that its other inputs would mask. |
+| Gate-level test not run on lmb_top, X check at reduced size only | `make xcheck` passes on the reduced lmb_top netlist of `make synth-gate` (875,283 cells, 8 slots, 16 read tags and 8 initialization entries, ports and address map unchanged). 155 control output bits are X before reset and all are known after it. The compile took 70 s at a peak of 10.7 GB with `GATE_MEMORY_GB=16`, and the run 160 s at 3.9 GB. `make xcheck-selftest` passes, so on a copy of that netlist whose `dram_reset_n_o` flop has no reset `make xcheck` fails and names that output. `make gls` has not run on any lmb_top netlist, and `make xcheck` has not run on the full-size netlist (1,575,633 cells). From the cost per cell, Icarus needs about 19 GB to compile the full netlist and Verilator about 24 GB for the reduced one, which the 24 GB machine cannot give beside its other jobs. A netlist that fits `make gls` needs one sub-channel or fewer bank groups as well, which the testbench would have to follow. On the lmb_refresh unit netlist `make gls` passes five unit tests and fails them with one flop input tied, and `make gate-rtl` passes `random_data` on the RTL at the reduced sizes. |
+| Gate-level checks are functional only | Both simulators ignore the delays of the ASAP7 cell models, and an X reported by `make xcheck` must be traced to its flop, because a gate passes an X that its other inputs would mask. `make xcheck` samples the outputs from 16 memory cycles after reset, so a flop without reset that is loaded with known values before then is not found. In `make xcheck-selftest` the X on `dram_reset_n_o` lasted only three checked cycles. |
 | One burst chain at a time | A pick that issues beside a running chain does not start a chain of its own, and when a maintenance offer is granted and the chain may use only the offer's slot, no column issues in that cycle. The cover property `c_column_waits_for_offer` of the issue stage, which marks that cycle, was never hit in `make ci`. |
 | Water marks at the reduced gate-level size | At the 8 slots of `make synth-gate` both water-mark reset values are cut to 8, so a write drain lasts one cycle. The reduced sizes of `lmb_rdret` (one sub-channel), `lmb_pktdec` (two read lanes) and `lmb_phyif` (one sub-channel) are lint-checked only and were never simulated. |
 | Commit-boundary model shares the field copies | The formal model of the sequencer applies each group's settings with the same struct assignments as `lmb_cfg_seq`, because both copy the same fields. Its order, window, waits and answers are written from the commit rules. |
