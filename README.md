@@ -252,7 +252,7 @@ built or a weakness that was found, with its reason.
 | Admission proofs of the planted faults are long | The eqy proofs of M010, M012 and M013 are single ABC runs of 314 to 415 CPU s each. Their limit is 30 minutes of CPU time per process, so a busy machine slows them but cannot stop them, with four hours of wall time as a backstop. |
 | Coverage counts of early returns | Verilator does not count a branch or case item whose only statement is `return`, so the timing and refresh functions were rewritten to return once, at the end (proved equivalent with Yosys), and their totals differ from earlier runs. |
 | Mode write after self-refresh exit in 2x mode | The specification makes the mode write the first command after SRX, so no refresh can pair the counts first, and the 2x refresh counts can be odd at that write. The DDR5 pairing rule was not checked for this case. |
-| Layout finished for three units, one of them failing hold | `make pnr` of 21 and 22 December laid out `lmb_phyif` at its layout size (30,216 cells) with every net routed, no DRC violation and positive slack at both corners (setup +154.8 ps WC, hold +1.4 ps BC), and `lmb_link` at full size (38,237 cells) with every net routed and no DRC violation, but one hold path at BC fails by 39.0 ps, from a receive register into the write data pin of the read buffer's register file macro, which the flow's last hold repair (after global routing) saw passing. This was the second layout of `lmb_link`, and a hold margin in the repair has not been tried. The full-size `lmb_refresh` was laid out clean from a copy whose unit files are unchanged (setup +69.3 ps WC, hold +4.9 ps BC), but its reports were not kept. `lmb_sched`, `lmb_timing`, `lmb_admit`, `lmb_queues`, `lmb_wdata` and `lmb_cfg` have not been laid out (doc/physical.rst, Layout results). |
+| Layout finished for three units, one of them failing hold | `make pnr` of 21 and 22 December, one unit at a time, laid out `lmb_phyif` at its layout size (30,216 cells) with every net routed, no DRC violation and positive slack at both corners (setup +154.8 ps WC, hold +1.4 ps BC), and `lmb_link` at full size (38,237 cells) with every net routed and no DRC violation, but one hold path at BC fails by 39.0 ps, from a receive register into the write data pin of the read buffer's register file macro, which the flow's last hold repair (after global routing) saw passing. This was the second layout of `lmb_link`, and a hold margin in the repair has not been tried. The full-size `lmb_refresh` (15,069 cells) was laid out clean as well (setup +69.3 ps WC, hold +4.9 ps BC). `lmb_sched`, `lmb_timing`, `lmb_admit`, `lmb_queues`, `lmb_wdata` and `lmb_cfg` have not been laid out (doc/physical.rst, Layout results). |
 | Two units too large to lay out at their layout sizes | Measured with `make pnr-cells`, `lmb_rdret` has 79,269 standard cells and 32 macros at one sub-channel, 8 slots and a 32-entry RD queue, and `lmb_pktdec` 58,272 at two read lanes, against about 40,000 for a unit layout. The packer, the two data crossings and the read capture of `lmb_rdret` do not scale with any package size, and neither do the write-class aligner and decoder of `lmb_pktdec`, so neither unit has been laid out. A smaller top, such as the link-domain half of `lmb_rdret` (reassembly and packer, 38,568 cells), has not been tried. `lmb_cfg` is at 44,457 cells and `lmb_phyif` at 26,936. |
 | PHY read delay bound checked in the unit only | The interface specification bounds the time from a RD on CA to its last beat on `phy_rd_data_i` at 2 x 64 - 3 = 125 memory cycles, a PHY delay of at most 93 at CL 120 (doc/interface.rst, Timing of the PHY ports). The read capture's unit tests hold each RD queue at its depth, with every last beat 2 x depth - 1 cycles after its RD at the unit's ports, and stop on `a_rd_room` one cycle past it, at both sizes (`test_rdret_at_depth`, `test_rdret_layout_at_depth`). The top-level testbench returns read beats after a fixed PHY delay of two memory cycles, so the two cycles that the PHY interface adds, and the bound at the PHY ports, are not exercised by any top-level test. |
 | Read decoder lane counts | The read decoder of `lmb_pktdec` accepts 2 to 7 read lanes, and `make test` runs 4 (shipped) and 2 (layout build) only. Three, five, six and seven lanes passed the unit tests once, outside the suite. The eqy proof that the changed decoder is equivalent at four lanes to the one before it was run once and is not kept in the repository. |
