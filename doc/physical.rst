@@ -736,7 +736,7 @@ detailed routing to free its memory for other builds.
 at both corners. Its worst setup path runs from ``cmd_i`` into the quiet
 counter of a sub-channel. No other unit has been laid out to the end. A
 layout of ``lmb_sched`` at its layout size was started after it and stopped
-in its synthesis step, because it could not have finished before this
+at the start of placement, because it could not have finished before this
 version was handed over.
 
 What has not been run
