@@ -836,10 +836,10 @@ size, because they change the PHY ports and the address map that the
 testbench programs. Like a reduced layout, ``make synth-gate`` lints the build
 at its sizes before it synthesizes it, and it stops at the Yosys netlist.
 
-On the source copy of 2026-12-21 22:22:03 UTC, ``make synth-gate`` wrote a
-netlist of 875,283 standard cells and 56 RAM macros. 48,565 of the cells are
-flops with reset and 45,362 flops without. Yosys ran for 1,018 s with a peak
-of 3.85 GB, and the whole target took 1,041 s with its lint.
+On the source copy of 2026-12-22 00:52:45 UTC, ``make synth-gate`` wrote a
+netlist of 874,075 standard cells and 56 RAM macros. 46,411 of the cells are
+flops with reset and 47,517 flops without. The target took 1,035 s with its
+lint, with a peak of 3.85 GB.
 
 ``make gate-rtl`` runs the test of ``make gls`` (``GLS_MODULE``,
 ``GLS_TESTCASE``) on the RTL at the same sizes, so that a failure on the
@@ -966,8 +966,8 @@ the cell instances of each netlist. Both cost about the same per cell at
      -
      - 0.46 us per cycle
 
-In ``make xcheck`` the reduced netlist of `Reduced netlist`_ (875,283 cells)
-came close to these rates. Its compile peaked at 10.7 GB, 12.2 KB per cell,
+In ``make xcheck`` the reduced netlist of `Reduced netlist`_ (874,075 cells)
+came close to these rates. Its compile peaked at 10.6 GB, 12.2 KB per cell,
 and its run at 3.9 GB, 4.5 KB per cell (see `Gate-level results`_). The whole
 design of this version has 1,575,633 cells in ``make synth``. At the rates of
 the reduced netlist Icarus would need about 19 GB to compile it and 7 GB to
@@ -1000,9 +1000,9 @@ it programs).
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-Runs of 2026-12-21 on the shared machine. The X check and its self-test
+Runs of 2026-12-22 on the shared machine. The X check and its self-test
 ran on the reduced netlist of ``lmb_top`` that ``make synth-gate`` wrote from
-the source copy of 22:22:03 UTC (875,283 cells, see `Reduced netlist`_), with
+the source copy of 00:52:45 UTC (874,075 cells, see `Reduced netlist`_), with
 ``NETLIST=build/gate_synth/results/asap7/lmb_top/base/1_2_yosys.v`` and
 ``GATE_MEMORY_GB=16``. Neither was tried at the default of 12 GB.
 
@@ -1018,14 +1018,14 @@ the source copy of 22:22:03 UTC (875,283 cells, see `Reduced netlist`_), with
        no checked output is X or Z in the 795 clock cycles checked on the
        three clocks from 16 to 272 memory cycles after the release.
        ``ID`` reads ``4c4d4201`` and ``STATUS`` reads ``00000011``. The
-       compile took 70 s with a peak of 10.7 GB (10,688,964 KB), the run
-       160 s with a peak of 3.9 GB (3,911,284 KB) for 517 ns simulated.
+       compile took 81 s with a peak of 10.6 GB (10,635,128 KB), the run
+       175 s with a peak of 3.9 GB (3,887,652 KB) for 517 ns simulated.
    * - ``make xcheck-selftest``
      - passes. On the copy without the reset of ``dram_reset_n_o``,
        ``make xcheck`` fails with that output X in the first three memory
        cycles it checks (43,832 to 47,468 ps), and every other checked
-       output known. The compile of the copy took 84 s with a peak of
-       10.7 GB, the run 202 s with a peak of 3.9 GB.
+       output known. The compile of the copy took 77 s with a peak of
+       10.6 GB, the run 176 s with a peak of 3.9 GB.
 
 In the self-test the X lasts only three samples, until the initialization
 sequencer first writes the flop. Note that the check starts 16 memory cycles
