@@ -99,8 +99,8 @@ statement of work's targets. The tests print each figure as a `FIGURE` line
 and assert its target, and `make figures` collects the lines of the last
 `make test` into `build/figures.txt`. The figures of `make test` and `make
 ci` below are those of the `.ci/run` of this version that started on 22
-December 2026 at 00:10 UTC, on a clean clone with an empty HOME, on eight cores
-that a layout shared, which passed every check. The whole-design figures are
+December 2026 at 01:21 UTC, on a clean clone with an empty HOME, on eight
+cores, which passed every check. The whole-design figures are
 those of `make synth` on the copy named in the row.
 
 | Figure | Measured | Target | Measured by |
@@ -190,13 +190,14 @@ the whole `.ci/run` took two to four seconds more than `make ci`.
 | `make lint`, beside | 176 | 78 | 727 | 89 |
 
 The `.ci/run` of this version, with the tests, fixes and tools that came after
-the two runs above, started on 22 December 2026 at 00:10 UTC on eight cores
-that a layout shared, and passed every check in 880 s. `make ci` printed 878 s
-and 5,515 CPU s (`make test` 876 s with model builds of 487 s, `make
-mutants-ci` 854 s with 24 killed, 5 proved equivalent and M009 survived as
-waived, `make formal` 263 s, `make elab` 266 s, `make lint` 206 s). `make
-test` ran 356 tests, and `single_bank_stream` failed as expected. This version
-has not been run on two cores.
+the two runs above, started on 22 December 2026 at 01:21 UTC on a clean clone
+with an empty HOME, on the eight cores of an otherwise idle machine, and
+passed every check in 861 s. `make ci` printed 859 s and
+6,013 CPU s (`make test` 857 s with model builds of 512 s, `make mutants-ci`
+835 s with 24 killed, 5 proved equivalent and M009 survived as waived, `make
+formal` 279 s, `make elab` 261 s, `make lint` 188 s). `make test` ran 356
+tests, and `single_bank_stream` failed as expected. This version has not been
+run on two cores.
 
 Every model is built with only its ports public, because with every signal
 public and writable Verilator evaluates all logic that reads such a signal on
