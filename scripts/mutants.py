@@ -39,8 +39,9 @@ BUILD_CPU = 3600
 BUILD_WALL = 14400
 # The simulator of a run was stopped at its CPU bound (lmb_runner reports it, and cocotb alone
 # reports the SIGXCPU exit). Only the exception line counts, because a traceback of any
-# failure in run_bounded also prints the source line that raises it.
-CPU_STOP = re.compile(r"CpuBoundExceeded: the simulator was stopped|(return code:|Simulation failed:) -24\b")
+# failure in run_bounded also prints the source line that raises it. run_sim puts the
+# model's name in front of the message.
+CPU_STOP = re.compile(r"CpuBoundExceeded: .*stopped at its CPU bound|(return code:|Simulation failed:) -24\b")
 LONG = 300
 COPY_IGNORE = shutil.ignore_patterns(".git", "build", "sim_build", "__pycache__", ".venv")
 

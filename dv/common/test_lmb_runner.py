@@ -1,6 +1,7 @@
 """CPU bound of the simulations that run_sim starts."""
 
 import sys
+from pathlib import Path
 
 import pytest
 
@@ -64,3 +65,24 @@ def test_caller_limit_kept(defaults):
 def test_no_bound_outside_pytest(defaults):
     defaults.delenv("PYTEST_CURRENT_TEST")
     assert cpu_bound() is None
+
+
+def test_planted_fault_tool_reads_only_the_stop(tmp_path):
+    """The planted-fault tool must count a stop in run_sim as a timeout, and a traceback of an
+    ordinary failure, which prints the lines that raise CpuBoundExceeded, as no stop."""
+    sys.path.insert(0, str(lmb_runner.ROOT / "scripts"))
+    try:
+        import mutants
+    finally:
+        sys.path.pop(0)
+    with pytest.raises(CpuBoundExceeded) as stop:
+        try:
+            run_bounded([sys.executable, "-c", SPIN.format(seconds=30)], tmp_path, None, None,
+                        CpuBound(1, "spin"))
+        except CpuBoundExceeded as inner:
+            raise CpuBoundExceeded(f"unit_spin: {inner}") from None
+    assert mutants.CPU_STOP.search(f"E       lmb_runner.CpuBoundExceeded: {stop.value}")
+    source = Path(lmb_runner.__file__).read_text()
+    raising = [line for line in source.splitlines() if "raise CpuBoundExceeded(" in line]
+    assert len(raising) == 2
+    assert not mutants.CPU_STOP.search("\n".join(raising + ["E   RuntimeError: Command failed with return code: 1"]))
