@@ -8,8 +8,8 @@ builds goes under ``build/``, and ``make clean`` removes it.
 
 Continuous integration calls ``.ci/run``. It installs any missing apt package
 that the checks use (ccache among them), makes sure that Verilator 5 and Yosys
-with ``read_slang`` are the builds in ``/usr/local/bin`` and that sby, Yices
-and eqy are there, installs the Python packages pinned in
+with ``read_slang`` are the builds in ``/usr/local/bin`` and that sby, Yices,
+Bitwuzla and eqy are there, installs the Python packages pinned in
 ``dv/requirements.txt`` and runs ``make ci``. It passes with an empty ``HOME``.
 
 ``make ci`` starts lint, elab, formal and mutants-ci in the background, each

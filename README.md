@@ -142,7 +142,9 @@ unit, the test plan's cover points and the exclusions), and fails if any of
 them fails. `.ci/run` installs the apt packages it uses (ccache among them) and
 the pinned Python packages of `dv/requirements.txt` (cocotb 2.1,
 cocotbext-apb) and calls it. Verilator 5, Yosys with `read_slang`, slang,
-SymbiYosys with Yices, eqy and Verible are expected on the machine.
+SymbiYosys with Yices and Bitwuzla, eqy and Verible are expected on the machine,
+and `.ci/run` fails if one of the tools of `make formal` or `make mutants-ci`
+is missing.
 
 CI runs every test case with at least one fixed seed. `make regress` runs the
 whole set, which adds seeds 203, 205, 207, 208, 209 and 211 of `test_stress`,
