@@ -185,7 +185,8 @@ clean:
 	find . -name __pycache__ -type d -prune -exec rm -rf {} +
 
 # Synthesis, static timing and layout with the OpenROAD flow scripts. Each
-# target works on a copy of rtl/ and syn/ taken when it starts. SYNTH_TOPS lists
+# target works on a copy of rtl/ and syn/ taken when it starts, and the flow reads
+# its configuration from that copy too. SYNTH_TOPS lists
 # the tops for make synth (lmb_top, or units such as lmb_phyif one after the
 # other), and PNR_TOPS the units that make pnr lays out one after the other.
 FLOW_HOME ?= /opt/orfs/flow
@@ -196,7 +197,8 @@ PNR_TOPS ?= $(PNR_UNITS)
 ifdef PNR_TOP
 $(error PNR_TOP is replaced by PNR_TOPS, a list of units)
 endif
-ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(LMB_ROOT)/syn/config.mk
+# The flow scripts on the source copy named by the argument
+orfs = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(1)/syn/config.mk LMB_SRC=$(1)
 
 # Layout sizes
 # A unit past about 40,000 cells is laid out at a reduced size. Each define
@@ -216,7 +218,7 @@ PNR_SIZES_lmb_phyif := LMB_LAYOUT_SUBCHANNELS=1 LMB_LAYOUT_INIT_ENTRIES=8
 define lmb_snapshot
 	rm -rf $(1) && mkdir -p $(1)/syn
 	cp -r rtl $(1)/rtl
-	cp syn/macros_bb.v syn/constraints.sdc syn/sta.tcl $(1)/syn/
+	cp syn/config.mk syn/port_clock.tcl syn/macros_bb.v syn/constraints.sdc syn/sta.tcl $(1)/syn/
 	date -u '+%Y-%m-%d %H:%M:%S UTC' > $(1)/snapshot.txt
 	for list in $(1)/rtl/*.f; do \
 	  name=$$(basename $$list .f); \
@@ -231,8 +233,8 @@ endef
 synth:
 	$(call lmb_snapshot,$(BUILD)/synth/src)
 	@failed=; for top in $(SYNTH_TOPS); do \
-	  $(ORFS) WORK_HOME=$(BUILD)/synth LMB_TOP=$$top LMB_SRC=$(BUILD)/synth/src synth && \
-	  $(ORFS) WORK_HOME=$(BUILD)/synth LMB_TOP=$$top LMB_SRC=$(BUILD)/synth/src \
+	  $(call orfs,$(BUILD)/synth/src) WORK_HOME=$(BUILD)/synth LMB_TOP=$$top synth && \
+	  $(call orfs,$(BUILD)/synth/src) WORK_HOME=$(BUILD)/synth LMB_TOP=$$top \
 	    RUN_SCRIPT=$(BUILD)/synth/src/syn/sta.tcl RUN_LOG_NAME_STEM=lmb_sta run || failed="$$failed $$top"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "synth: failed:$$failed"; exit 1; fi
@@ -258,9 +260,9 @@ pnr_lint = $(if $(PNR_SIZES_$(1)), \
 
 pnr-unit-%:
 	$(call pnr_lint,$*,$(PNR_SRC))
-	$(ORFS) WORK_HOME=$(BUILD)/pnr LMB_TOP=$* LMB_SRC=$(PNR_SRC) \
+	$(call orfs,$(PNR_SRC)) WORK_HOME=$(BUILD)/pnr LMB_TOP=$* \
 	  VERILOG_DEFINES="$(addprefix -D,$(PNR_SIZES_$*))"
-	$(ORFS) WORK_HOME=$(BUILD)/pnr LMB_TOP=$* LMB_SRC=$(PNR_SRC) \
+	$(call orfs,$(PNR_SRC)) WORK_HOME=$(BUILD)/pnr LMB_TOP=$* \
 	  VERILOG_DEFINES="$(addprefix -D,$(PNR_SIZES_$*))" LMB_STAGE=final \
 	  RUN_SCRIPT=$(PNR_SRC)/syn/sta.tcl RUN_LOG_NAME_STEM=lmb_sta run
 
@@ -279,7 +281,7 @@ pnr-cells:
 pnr-cells-unit-%:
 	$(call pnr_lint,$*,$(PNR_CELLS)/src)
 	rm -rf $(addsuffix /asap7/$*,$(addprefix $(PNR_CELLS)/,results reports logs objects))
-	$(GATE_TIME) $(ORFS) WORK_HOME=$(PNR_CELLS) LMB_TOP=$* LMB_SRC=$(PNR_CELLS)/src \
+	$(GATE_TIME) $(call orfs,$(PNR_CELLS)/src) WORK_HOME=$(PNR_CELLS) LMB_TOP=$* \
 	  VERILOG_DEFINES="$(addprefix -D,$(PNR_SIZES_$*))" $(PNR_CELLS)/results/asap7/$*/base/1_2_yosys.v
 	@awk '/^=== / { cells = 0; macros = 0; total = "" } \
 	  $$3 ~ /_ASAP7_75t_/ { cells += $$1 } $$3 ~ /^fake/ { macros += $$1 } $$3 == "cells" { total = $$1 } \
@@ -387,7 +389,7 @@ synth-gate:
 	  -f $(GATE_SYNTH)/src/rtl/sim_models.f
 	LMB_ROOT=$(GATE_SYNTH)/src $(SLANG) --quiet -Werror --error-limit=0 $(addprefix -D,$(GATE_SIZES)) \
 	  --top lmb_top -f $(GATE_SYNTH)/src/rtl/lmb_top.f -f $(GATE_SYNTH)/src/rtl/sim_models.f
-	$(GATE_TIME) $(ORFS) WORK_HOME=$(GATE_SYNTH) LMB_TOP=lmb_top LMB_SRC=$(GATE_SYNTH)/src \
+	$(GATE_TIME) $(call orfs,$(GATE_SYNTH)/src) WORK_HOME=$(GATE_SYNTH) LMB_TOP=lmb_top \
 	  VERILOG_DEFINES="$(addprefix -D,$(GATE_SIZES))" $(GATE_NETLIST)
 	@echo "synth-gate: $$(grep -c '_ASAP7_75t_R ' $(GATE_NETLIST)) standard cells in $(GATE_NETLIST)"
 

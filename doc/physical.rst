@@ -11,11 +11,14 @@ is OpenSTA.
 Running
 -------
 
-Both targets take a copy of ``rtl/``, ``syn/macros_bb.v``,
-``syn/constraints.sdc`` and ``syn/sta.tcl`` when they start and work on that
-copy only, so files that are edited during a run do not change under it. This
-matters for the timing script too, because OpenROAD reads a script as it runs
-it, and an edit in the middle of a run breaks it. The time of the copy is
+Both targets take a copy of ``rtl/``, ``syn/config.mk``,
+``syn/port_clock.tcl``, ``syn/macros_bb.v``, ``syn/constraints.sdc`` and
+``syn/sta.tcl`` when they start and work on that copy only, so files that are
+edited during a run do not change under it. The flow gets the copied
+``config.mk`` as its design configuration, and that file names the copied
+``port_clock.tcl``. This matters for the scripts in particular, because
+OpenROAD reads a script as it runs it, and an edit in the middle of a run
+breaks it. The time of the copy is
 written to ``snapshot.txt`` next to it, and every timing report repeats it. The
 file lists of ``rtl/`` are rewritten there into plain lists for the flow, one
 per top, with the RAM simulation models replaced by the blackboxes.

@@ -1,8 +1,10 @@
 # OpenROAD flow configuration for lmb_top and every unit top
 
-# Top and source copy, set by make synth and make pnr
+# Top and source copy, set by make synth and make pnr. The flow reads this file
+# from the copy, so by default the copy is the folder above it.
 LMB_TOP ?= lmb_top
-export LMB_SRC ?= $(LMB_ROOT)/build/synth/src
+LMB_CONFIG_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+export LMB_SRC ?= $(abspath $(LMB_CONFIG_DIR)..)
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(LMB_TOP)
@@ -57,4 +59,4 @@ export MACRO_PLACE_HALO = 2 2
 
 # Port delays after clock tree synthesis, taken from the clock pin of the
 # register behind each port (syn/port_clock.tcl)
-export PRE_CTS_TCL = $(LMB_ROOT)/syn/port_clock.tcl
+export PRE_CTS_TCL = $(LMB_SRC)/syn/port_clock.tcl
