@@ -575,6 +575,15 @@ nodes can run on different workers.
        first slot T_RCD allows after their own ACT, and after a drain of rank
        0 writes the first RD of rank 0 issues in the first slot T_WTR_S
        allows, both by the timing model
+   * - ``test_column_waits_for_offer``
+     - Open page, 2x mode with ``SAME_BANK``, ``REF_TREFI`` 1200 and T_PPD
+       raised to 10. 256-byte row hits to the eight bank groups of rank 0 run
+       as burst chains while 64-byte row misses to every bank index of rank 1
+       keep PREs coming, so that a PRE of rank 1 moves a PREsb into slot 1.
+       Every granted offer meets the grant bound of the timing model, at least
+       one grant takes the only slot in which the next burst of a partly
+       issued read is permitted (cover ``c_column_waits_for_offer``), and
+       every such read issues its four bursts in order
    * - ``test_random_mix_*``
      - Random reads and writes of every size to 40 blocks, waits in both
        directions, urgent slots, starvation pulses, timeouts and priorities,
@@ -605,9 +614,12 @@ Data-bus occupancy is the number of data beats of the RD and WR commands
 issued in the window (16 for BL16, 8 for BC8) over eight beats per memory
 cycle. The window runs from cycle 2,000 to cycle 20,000, about eight refresh
 intervals, with ``lmb_refresh`` at its reset settings. The figures come from
-the ``dv/unit/sched`` tests of the ``make test`` of this version in CI, which
-write them to ``build/unit_sched/figures.txt``. Every figure below was the
-same with ``lmb_timing`` and with the Python timing model.
+the ``dv/unit/sched`` tests in the ``make test`` of the ``.ci/run`` of commit
+88b7d2f (22 December 2026, 01:21 UTC), and were read from the node logs in
+``build/logs``, where each test prints them. The file
+``build/unit_sched/figures.txt`` is not used for this, because every run and
+every worker appends to it. Every figure below was the same with
+``lmb_timing`` and with the Python timing model.
 
 .. list-table::
    :header-rows: 1
@@ -660,8 +672,11 @@ earlier command.
    * - First RD after the last WR of a drain to its rank (T_WTR_S is 48)
      - 48
 
-A stream of 256-byte reads to one bank therefore fills 58.7% of the data bus,
-against 66.7% that T_CCD_L allows with the slots.
+A long stream of 256-byte reads to one bank therefore fills 4 x 8 / 56 =
+57.1% of the data bus, against 66.7% that T_CCD_L allows with the slots.
+``test_burst_chain`` reports 58.7% over its eight requests, because it counts
+from the first RD to the end of the last burst, so the last request's gap of
+20 tCK is left out.
 
 Behind 256-byte row hits, a rank held for REFab got it at most 15 cycles
 later, and a bank index held for REFsb at most 13 cycles later. In the
