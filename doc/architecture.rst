@@ -6,7 +6,7 @@ sends packets of read and write requests; we decode them, map each request
 onto one of the two 40-bit sub-channels, schedule DDR5 commands per
 sub-channel, and send read data, write completions and error responses back
 in packets. The block is instantiated four times in the memory-expander chip,
-once per channel. This page is the map for a new colleague. What is visible
+once per channel. This page gives the structure of the block. What is visible
 at the ports and registers is specified in the interface specification, and
 each unit has its own page.
 

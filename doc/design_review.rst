@@ -1,11 +1,11 @@
 Design review
 =============
 
-Before design work the architecture plan was given, with the statement of
-work, to reviewers who had no part in it. They worked concrete cases through
-the plan and reported only faults they could show. A second review of the
-plan, made the same way, added six cases. This page keeps each case, its
-severity, what was done about it and the test or run that covers it. Test
+Each case below was worked through on the architecture before the RTL was
+written, and a fault was reported only where a concrete case showed it. A
+second pass over the architecture, made the same way, added six cases. This
+page keeps each case, its severity, what was done about it and the test or
+run that covers it. Test
 names are ``file::test`` under ``dv/top`` unless a unit folder is named.
 
 First review
@@ -197,9 +197,9 @@ kept because a later change to the pipeline could break them.
 
 The burst chain, the turnaround filter, the look-ahead permissions of
 ``lmb_timing`` and the mode copy per bank that fix P2 to P6 were reviewed
-the same way before they were built, from the plan and the RTL, and then
-against the work in progress. P15 to P20 found a fault in the plan, and P21
-to P30 held.
+the same way before they were built, from the architecture and the RTL, and
+then against the RTL as it was written. P15 to P20 found a fault in the
+architecture, and P21 to P30 held.
 
 .. list-table::
    :header-rows: 1
@@ -395,7 +395,7 @@ to P30 held.
      - none, holds
      - None needed.
      - ``test_perf`` latency, ``test_reconfig::commit_latency``
-   * - P15. The plan keeps a chained pick in the issue stage, and the pick
+   * - P15. The architecture keeps a chained pick in the issue stage, and the pick
        stage takes no column while a pick waits there. Held that way, a chain
        owns the column slot for its whole length. At the reset set a 256-byte
        write slot chains at T_CCD_L_WR (44 tCK, 11 cycles), so its four WR
@@ -452,12 +452,14 @@ to P30 held.
        reads reach 50% and 64-byte reads stay at 40%. A unit test that
        asserts 12 tCK between every pair of RD fails between requests. For
        writes the spacing is T_CCD_L_WR (44 tCK), not 12.
-     - performance, plan figure
+     - performance
      - Accepted. Separate requests to one bank stay 20 tCK apart. Closing
        the gap needs a second winner per bank in stage one of the queue.
      - ``test_perf`` single_bank_stream reports the figure and fails its
        floor of 95% of the DRAM limit, a listed known issue (strict expected
-       failure); sched unit ``test_burst_chain`` reports 58.7%
+       failure). The sched unit ``test_burst_chain`` reports 58.7%, its
+       occupancy over eight requests from the first RD to the end of the
+       last burst, which leaves out the last gap of 20 tCK
    * - P18. Latency budget with chaining. A 256-byte read to a closed bank
        takes 3 x 12 = 36 tCK (9.4 link cycles) more than a 64-byte read.
        Added to the 64-byte figure of the reviewed sources, less the cycle

@@ -124,11 +124,15 @@ loop. The log is ``build/infra/elab.log``.
 Tests
 -----
 
-Every unit testbench is ``dv/unit/<unit>/test_<unit>.py``, and the top-level
-tests are ``dv/top/test_*.py``. Each file holds the cocotb tests and one plain
-pytest function ``test_<name>()`` that calls ``lmb_runner.run_sim``, which
-builds the testbench with Verilator, runs it and asserts that every cocotb
-test passed. Pytest collects only these functions, because the cocotb tests
+The tests of a unit are ``dv/unit/<unit>/test_<unit>.py`` and, for some
+units, further ``test_*.py`` files beside it. The twins of the formal
+harnesses are in ``dv/unit/formal_twins``, and the top-level tests are
+``dv/top/test_*.py``. Each file holds its cocotb tests and one or more plain
+pytest functions, some of them parametrized, that call
+``lmb_runner.run_sim``, which builds the testbench with Verilator, runs it
+and asserts that every cocotb test passed. ``test_ddr5_check.py`` of the
+scheduler is the exception, with plain Python tests of the DDR5 checker and
+no simulation. Pytest collects only these functions, because the cocotb tests
 run inside the simulator (``dv/conftest.py`` keeps pytest off them). Builds go
 to ``build/<name>``, or under ``$LMB_BUILD`` if it is set.
 
@@ -349,8 +353,8 @@ line of the form::
 
     FIGURE commit_latency <value> memory_cycles <= 1000 window=<W>
 
-that is, the name, the value, the unit, the comparison and the target of the
-statement of work (or ``none`` for a figure without a target) and any details
+that is, the name, the value, the unit, the comparison and the target (or
+``none`` for a figure without a target) and any details
 as ``key=value``. ``make figures`` (``scripts/figures.py``) collects these
 lines from the logs into the table ``build/figures.txt``, marks each figure
 as met or missed, and fails if a figure of its list is missing or a
@@ -432,8 +436,7 @@ swap ternary        ``s ? a : b`` to ``s ? b : a``
 valid to 0          ``out_valid_o = x;`` to ``out_valid_o = 1'b0;``
 =================== ============================================
 
-The unit owner then sets the test column to the test that should catch each
-row. Later draws only add rows. A row leaves the table only when it does not
+The test column of each row is then set to the test that should catch it. Later draws only add rows. A row leaves the table only when it does not
 build or its line is gone.
 
 ``scripts/mutants.py run`` groups the rows by test file and runs each group
