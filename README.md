@@ -94,13 +94,14 @@ What is not built yet is in the known-issues list below.
 
 ## Results
 
-Each figure is a measurement of the make target named beside it, on the
-statement of work's targets. The tests print each figure as a `FIGURE` line
+Each figure is a measurement of the make target named beside it, against
+its target. The tests print each figure as a `FIGURE` line
 and assert its target, and `make figures` collects the lines of the last
 `make test` into `build/figures.txt`. The figures of `make test` and `make
-ci` below are those of the `.ci/run` of this version that started on 22
+ci` below are those of the `.ci/run` of commit 88b7d2f that started on 22
 December 2026 at 01:21 UTC, on a clean clone with an empty HOME, on eight
-cores, which passed every check. The whole-design figures are
+cores, which passed every check. The one commit after it changed how the
+planted-fault tool finds a CPU stop and added a runner test for that. The whole-design figures are
 those of `make synth` on the copy named in the row.
 
 | Figure | Measured | Target | Measured by |
@@ -110,16 +111,16 @@ those of `make synth` on the copy named in the row.
 | Random 2:1 read/write mix, data-bus occupancy, lower of the two sub-channels | 78.0% (sub-channel 0: 83.3%) | at least 60% | `make test`, `dv/top/test_perf.py` bandwidth_mix |
 | Downstream link bytes per read, packets of eight reads in 64 KB | 8.000 | at most 8 | `make test`, `dv/top/test_perf.py` link_overhead |
 | Upstream link occupancy at the random-read figure | 100.0% (72.8% in the mix run) | none | `make test`, `dv/top/test_perf.py` bandwidth_read |
-| 256-byte reads to one bank, data-bus occupancy | 57.2% (bursts of a request 12 tCK apart, requests 20 tCK apart; the DRAM allows 66.7%) | none; the test's floor of 63.3% is missed and listed | `make test`, `dv/top/test_perf.py` single_bank_stream |
+| 256-byte reads to one bank, data-bus occupancy | 57.2% (bursts of a request 12 tCK apart, requests 20 tCK apart, where the DRAM allows 66.7%) | none (the test's floor of 63.3% is missed and listed) | `make test`, `dv/top/test_perf.py` single_bank_stream |
 | Timing-set commit under full random-read load, memory cycles (upper bound of the specification's count) | 224 (window 182) | within 1,000 | `make test`, `dv/top/test_reconfig.py` commit_latency |
-| RTL line and branch coverage, whole suite of CI | 98.9% of lines, 99.3% of branches; every unit at 93.4% of lines and 96.0% of branches or more; every cover point of the test plan and every RTL cover property hit | at least 90% | `make ci` (`make test`, then `make coverage`, doc/coverage.rst) |
-| Whole design at the slow corner before layout, worst setup slack, ps (copy of 2026-12-21 17:34:02 UTC) | memory clock +50.4 (worst path inside lmb_admit; lmb_sched +478.1, lmb_timing +630.2), link clock +313.4, register clock +203.6; no failing endpoint; hold positive at both corners (smallest +3.1 at BC); 1,575,633 cells. `lmb_pktdec`, `lmb_rdret` and `lmb_cfg` changed after that copy, and each meets its clocks when synthesized alone on the landed sources (smallest setup slack +204.3 ps, `lmb_cfg` on the register clock) | 0 or more | `make synth` (doc/physical.rst, Whole design) |
+| RTL line and branch coverage, whole suite of CI | 98.9% of lines and 99.3% of branches. Every unit is at 93.4% of lines and 96.0% of branches or more, and every cover point of the test plan and every RTL cover property is hit | at least 90% | `make ci` (`make test`, then `make coverage`, doc/coverage.rst) |
+| Whole design at the slow corner before layout, worst setup slack, ps (copy of 2026-12-21 17:34:02 UTC) | memory clock +50.4 (worst path inside lmb_admit, +478.1 in lmb_sched and +630.2 in lmb_timing), link clock +313.4, register clock +203.6. No endpoint fails, hold is positive at both corners (smallest +3.1 at BC), and the netlist has 1,575,633 cells. `lmb_pktdec`, `lmb_rdret` and `lmb_cfg` changed after that copy, and each meets its clocks when synthesized alone on the landed sources (smallest setup slack +204.3 ps, `lmb_cfg` on the register clock) | 0 or more | `make synth` (doc/physical.rst, Whole design) |
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL, one folder per unit, shared packages in `rtl/pkg`, wrappers in `rtl/common`, RAM simulation models in `rtl/sim`; `rtl/lmb_top.f` is the shipped file list and `rtl/<unit>.f` the unit lists |
+| `rtl/` | RTL, one folder per unit, shared packages in `rtl/pkg`, wrappers in `rtl/common`, RAM simulation models in `rtl/sim`. `rtl/lmb_top.f` is the shipped file list and `rtl/<unit>.f` are the unit lists |
 | `dv/` | cocotb testbenches: `dv/unit/<unit>` unit tests, `dv/top` top-level tests, `dv/env` host, SerDes, DDR5 device and APB models, `dv/model` the reference model, `dv/mutants` the planted-fault table, `dv/tests/cases` seeds |
 | `doc/` | Specification (`interface.rst`, `registers.rst`), architecture, unit documents, test plan, design review, formal, physical design, flow |
 | `model/` | Murphi models of the link protocol and the admission pipeline |
@@ -148,8 +149,8 @@ is missing.
 
 CI runs every test case with at least one fixed seed. `make regress` runs the
 whole set, which adds seeds 203, 205, 207, 208, 209 and 211 of `test_stress`,
-seeds 105 and 107 to 116 of `ecc_random_host` and seeds 102, 105 and 107 to
-116 of `ecc_random_scrub` (`dv/conftest.py`, `CI_SEEDS`).
+seeds 105, 107 to 112 and 114 to 116 of `ecc_random_host` and seeds 102,
+105, 107 to 112 and 114 to 116 of `ecc_random_scrub` (`dv/conftest.py`, `CI_SEEDS`).
 
 Every testbench model is built once per top level and parameter set, and all
 top-level tests share one lmb_top model. The models are built with only the
@@ -229,8 +230,8 @@ built or a weakness that was found, with its reason.
 | Whole design maps only with the ABC area script | With the speed script and a flattened design the final mapping of the whole design did not finish, so `syn/config.mk` keeps the hierarchy and uses the area script. The slack figures are thus of a netlist not sized for speed. |
 | Area | The whole design is 1,575,633 cells in `make synth` of the copy of 17:34 UTC (lmb_queues 394,041, lmb_timing 318,288, lmb_sched 315,296, lmb_rdret 157,978). Past 40,000 cells, layout runs at reduced sizes (doc/physical.rst, Layout). |
 | Maintenance commands wait for the yield | The offers of lmb_refresh are registered, and the scheduler grants an offer only once the yield it registered from the previous cycle's offer keeps requests off the rank. A refresh, precharge, mode write or ZQ command therefore issues two memory cycles after the timing allows, or three when its rank has a command on `cmd_o` then. Power-down and self-refresh exit are not delayed. These delays were not measured again after the scheduler got its issue stage. |
-| Separate requests to one bank 20 tCK apart | The bursts of one request issue at the slot-rounded T_CCD_L (12 tCK for reads, T_CCD_L_WR of 44 tCK for writes at the reset timing), but two requests to one bank are 20 tCK apart, because stage one of the queues names the next winner of a bank only after the previous entry has been removed. `test_perf` single_bank_stream measures 256-byte reads to one bank against the 66.7% of the data bus that the DRAM allows and fails its floor of 95% of that limit (SINGLE_BANK_FIGURE); it stays in the suite as an expected failure. The default address map spreads consecutive blocks over sub-channels, ranks and banks, so the random and sequential figures are not affected. |
-| Look-ahead permissions pause after a bound change | In the cycle after any change of the timing bounds or the refresh mode (a swap window opening or closing, a power or refresh-rate commit), `ok_ahead_o` of lmb_timing permits nothing, so the scheduler's pick stage loses one cycle of picks at each such change. The issue stage still checks `ok_o`, so no limit is broken. The assertion that the next `ok_o` permits nothing that `ok_ahead_o` refused is checked per rank and skips a rank that had a command; the finer rule per command is checked only by the timing unit's testbench. |
+| Separate requests to one bank 20 tCK apart | The bursts of one request issue at the slot-rounded T_CCD_L (12 tCK for reads, T_CCD_L_WR of 44 tCK for writes at the reset timing), but two requests to one bank are 20 tCK apart, because stage one of the queues names the next winner of a bank only after the previous entry has been removed. `test_perf` single_bank_stream measures 256-byte reads to one bank against the 66.7% of the data bus that the DRAM allows and fails its floor of 95% of that limit, scaled down by the time a refresh held the rank (`STREAM_TOLERANCE` in `dv/top/test_perf.py`, figure `single_bank_read_stream`). It stays in the suite as an expected failure. The default address map spreads consecutive blocks over sub-channels, ranks and banks, so the random and sequential figures are not affected. |
+| Look-ahead permissions pause after a bound change | In the cycle after any change of the timing bounds or the refresh mode (a swap window opening or closing, a power or refresh-rate commit), `ok_ahead_o` of lmb_timing permits nothing, so the scheduler's pick stage loses one cycle of picks at each such change. The issue stage still checks `ok_o`, so no limit is broken. The assertion that the next `ok_o` permits nothing that `ok_ahead_o` refused is checked per rank and skips a rank that had a command. The finer rule per command is checked only by the timing unit's testbench. |
 | Early WR read from the command bus | lmb_wdata reads the SRAM in the WR's own cycle, addressed from the scheduler's command register, so that register reaches the bank arbitration and `wdat_ready_o`. In `make synth` of lmb_top the worst path that ends in lmb_wdata starts at that register and has +763.5 ps. |
 | Power-down waits a little longer than needed | No PDE is decided until CL + 11 tCK after the rank's last RD and T_WR + 3 tCK after its last WR, rounded up to memory cycles, plus three cycles of the offer pipeline, a few cycles past the DDR5 minimum that the specification states. |
 | ZQCal Start can be late by one refresh | A due ZQCal Start goes ahead of any refresh that has room, but a refresh already under way finishes first, so the Start can come up to T_WR + T_RP + T_RFC after it fell due. |
@@ -238,22 +239,25 @@ built or a weakness that was found, with its reason.
 | ECC counts follow the responses | An event reaches its counter up to 64 register clock cycles after the last beat of its burst, so a count read right after a response can still be short. The tests read the counters once two reads agree. |
 | ECC log order within a memory cycle | Sectors of the two sub-channels decoded in the same memory cycle are logged in sub-channel order, so `LOG_ECC_ADDR` can name a burst of sub-channel 1 whose RD was 2 tCK earlier than the sub-channel 0 burst decoded beside it. The host ECC check of `test_ecc_random` accepts either burst of such a pair (seed 107 had one). |
 | Commit time-out shown only through settings | Traffic cannot hold a rank, so `test_reconfig` commit_timeout_rate, commit_timeout_retire and commit_timeout_register_reset provoke the time-out with T_RFC as long as tREFI and `COMMIT_WAIT` at 3,000 memory cycles. The reset value of 65,536 is only read back. |
-| Latency behind maintenance judged with the held time excluded | `test_perf` latency judges every trial, and a trial whose read met a refresh or a wake-up has the time its rank was held excluded as the interface specification (Latency) states. That time is excluded as a whole, including the part of the read's own path through the block that overlaps it, so a slow restart after a refresh would be hidden unless it cost more than about 26 link cycles. Few trials meet a refresh (2 of 48 in a run of the test alone), and none meets a wake-up, because power-down is off in `test_perf`; the held-time rules for wake-ups are checked only by `test_perf_rules`. |
+| Latency behind maintenance judged with the held time excluded | `test_perf` latency judges every trial, and a trial whose read met a refresh or a wake-up has the time its rank was held excluded as the interface specification (Latency) states. That time is excluded as a whole, including the part of the read's own path through the block that overlaps it, so a slow restart after a refresh would be hidden unless it cost more than about 26 link cycles. Few trials meet a refresh (2 of 48 in the `make test` of the `.ci/run` of 22 December 01:21 UTC), and none meets a wake-up, because power-down is off in `test_perf`. The held-time rules for wake-ups are checked only by `test_perf_rules`. |
 | Commit figure is an upper bound | Neither event of the specification's commit count is visible at the ports, so `commit_latency` counts from the COMMIT write to the first command only the new set allows, or COMMIT_DONE if that is sooner. |
-| Commit-boundary proof bounded | `make formal` checks the sequencer against a model written from the commit rules, at every port, to depth 22 (81 s, 83 CPU s in `make formal` of its two tasks alone, on a machine shared with a synthesis run), at a reduced size (timing limits up to 7 tCK, wait limits up to 3). A commit that names every group, a second live commit and a live commit after a later datapath reset lie beyond that depth and are checked only by the Verilator twin of each property. The `COMMIT_WAIT` register, the ticket and the crossings are covered by the lmb_cfg unit test only. |
+| Commit-boundary proof bounded | `make formal` checks the sequencer against a model written from the commit rules, at every port, to depth 22 (279 s and 128 CPU s in the `make formal` of the `.ci/run` of 22 December 01:21 UTC), at a reduced size (timing limits up to 7 tCK, wait limits up to 3). A commit that names every group, a second live commit and a live commit after a later datapath reset lie beyond that depth and are checked only by the Verilator twin of each property. The `COMMIT_WAIT` register, the ticket and the crossings are covered by the lmb_cfg unit test only. |
 | A settled commit can wait for the register domain | An image that has settled while an answer is still pending waits until the register domain has taken that answer, so that a pending answer never changes. It happens after a register reset, when the last answer is sent again and the committed copy follows it. If the register domain is reset again and held there at that point, the commit is taken but applied only once the register domain has left reset, although the commit rules say it runs on without the register domain. The unit test `answer_replaced_while_waiting` and the twin `random_commits` reach the wait, but not with a long second register reset. |
 | A request sent before a return commit is not held to status 5 | The specification lets such a request wait in the block past the exit refresh, so the tests accept either answer in class order, and wait for the answers to requests sent before the window opened before they write `COMMIT`. |
 | Upstream link has no margin at the read figure | In the random-read bandwidth run the upstream link was busy in 100.0% of its cycles. The read target is met, but a higher read rate could not be returned. |
 | Testbenches see only listed internal signals | Every model is built with only its ports public, because a public writable signal made Verilator evaluate all logic that reads it on every call of the model. A testbench that reads a signal below its top module fails to find it unless the signal is listed in `READ_SIGNALS` of `dv/common/lmb_runner.py`, and `LMB_PUBLIC_ALL=1` builds with every signal public for probing by hand. |
 | Top-level tests have no simulated-time bound | `dv/common/lmb_budget.py` bounds the unit tests only. A hung top-level test is stopped by its own cycle watchdog, or else by the CPU bound of its simulation (doc/flow.rst, Bounds of a test), which for `test_scrub` is 1,265 CPU s, so a hang there costs about 20 minutes of one core before the test fails. |
 | Gate-level and model targets bounded by wall time | `make gls`, `make gate-rtl` and `make xcheck` stop after `GATE_TIMEOUT` (3,600 s) of wall time and `make model` after 300 s, so on a loaded machine a run that would pass can fail. Such a stop is a failure, never a pass. |
-| Stress seeds only in regress | CI runs seeds 201 and 202 of `test_stress` while `make regress` runs the rest. Traffic now reaches a rank while it is retired or returned to service. |
+| Stress seeds only in regress | CI runs seeds 201 and 202 of `test_stress` while `make regress` runs the rest. |
 | ECC event counts are exact only up to 4,095 pending events | The memory side keeps two 12-bit pending counters; the logged address is that of the latest event of each kind. Past 4,095 the counters saturate and the events beyond are lost, as `test_rdret_ecc_limit` checks at the unit ports. The register counters `ERR_ECC_CE` and `ERR_ECC_UE` were not run past that limit. |
-| Link proofs are bounded | The replay-buffer properties hold to depths 16 to 30 (`make formal`); a full buffer and sequence wrap are reached only in simulation. |
+| Link proofs are bounded | The replay-buffer properties hold to depths 16 to 30 (`make formal`). A full buffer and sequence wrap are reached only in simulation. |
+| Link payload proof checks part of a flit | The payload task of `make formal` checks 8 data bits of the tracked flit and its head offset. The CRC and the ack, nak and credit fields of the header are not checked by any proof. |
+| Scheduler checker's bank-state rule tried once | The violation cases of `dv/unit/sched/test_sched_check.py` trip `a_bank_state` of `lmb_sched_check` only with a RD to a closed bank. An ACT to an open bank, a RD or WR to a row that is not open, a PRE to a closed bank, a rank command with a bank of its rank open and a REFsb with a bank of its index open are not tried. |
+| Skew of Gray-coded pointers not checked | The asynchronous clock groups of `syn/constraints.sdc` leave the skew between the bits of a Gray-coded pointer unconstrained, and no report checks it (doc/physical.rst, Timing exceptions). |
+| Fast-corner arcs without a slow-corner match | OpenSTA warns (STA-1111) that the arcs of the XOR2, XNOR2 and HAxp5 cells in the fast-corner library have no match in the slow-corner library, which is of an older release. How the fast corner times these arcs has not been checked. |
 | Murphi models are cut down | The link model's default run has one flit in flight, and a run with two did not finish in ten minutes. The hazard model leaves out IDs, errors, several blocks and the second sub-channel (doc/link_model.rst, doc/hazard_model.rst). |
 | Planted fault M009 waived | The reset value of free `lmb_queues_wrq` entries can be seen only across the queues and the scheduler, which masks invalid entries, so no test can see it, and an eqy proof on earlier sources did not finish. It is the only waiver. |
-| Admission proofs of the planted faults are long | The eqy proofs of M010, M012 and M013 are single ABC runs of 314 to 415 CPU s each. Their limit is 30 minutes of CPU time per process, so a busy machine slows them but cannot stop them, with four hours of wall time as a backstop. |
-| Coverage counts of early returns | Verilator does not count a branch or case item whose only statement is `return`, so the timing and refresh functions were rewritten to return once, at the end (proved equivalent with Yosys), and their totals differ from earlier runs. |
+| Admission proofs of the planted faults are long | The eqy proofs of M010, M012 and M013 are single ABC runs (167 to 212 CPU s each in the `make mutants-ci` of the `.ci/run` of 22 December 01:21 UTC). Their limit is 30 minutes of CPU time per process, so a busy machine slows them but cannot stop them, with four hours of wall time as a backstop. |
 | Mode write after self-refresh exit in 2x mode | The specification makes the mode write the first command after SRX, so no refresh can pair the counts first, and the 2x refresh counts can be odd at that write. The DDR5 pairing rule was not checked for this case. |
 | Layout finished for three units, one of them failing hold | `make pnr` of 21 and 22 December, one unit at a time, laid out `lmb_phyif` at its layout size (30,216 cells) with every net routed, no DRC violation and positive slack at both corners (setup +154.8 ps WC, hold +1.4 ps BC), and `lmb_link` at full size (38,237 cells) with every net routed and no DRC violation, but one hold path at BC fails by 39.0 ps, from a receive register into the write data pin of the read buffer's register file macro, which the flow's last hold repair (after global routing) saw passing. This was the second layout of `lmb_link`, and a hold margin in the repair has not been tried. The full-size `lmb_refresh` (15,069 cells) was laid out clean as well (setup +69.3 ps WC, hold +4.9 ps BC). `lmb_sched`, `lmb_timing`, `lmb_admit`, `lmb_queues`, `lmb_wdata` and `lmb_cfg` have not been laid out (doc/physical.rst, Layout results). |
 | Two units too large to lay out at their layout sizes | Measured with `make pnr-cells`, `lmb_rdret` has 79,269 standard cells and 32 macros at one sub-channel, 8 slots and a 32-entry RD queue, and `lmb_pktdec` 58,272 at two read lanes, against about 40,000 for a unit layout. The packer, the two data crossings and the read capture of `lmb_rdret` do not scale with any package size, and neither do the write-class aligner and decoder of `lmb_pktdec`, so neither unit has been laid out. A smaller top, such as the link-domain half of `lmb_rdret` (reassembly and packer, 38,568 cells), has not been tried. `lmb_cfg` is at 44,457 cells and `lmb_phyif` at 26,936. |
