@@ -24,9 +24,10 @@ Running the proofs
 
 ``make formal`` runs every task of every ``formal/*.sby`` file and prints one
 line per task with its result, the depth of a bounded proof, and its wall and
-CPU seconds, for example (from the ``make ci`` of this version)::
+CPU seconds, for example (from the ``make ci`` in the ``.ci/run`` of commit
+88b7d2f, 22 December 2026, 01:21 UTC)::
 
-   link_tx order: PASS, bounded proof at depth 18, 131 s, 57 CPU s
+   link_tx order: PASS, bounded proof at depth 18, 47 s, 25 CPU s
 
 Every process of a task is held to ``FORMAL_CPU`` CPU seconds (3,600 unless
 set), and the task to ``FORMAL_TIMEOUT`` seconds of wall time (14,400). The
@@ -307,11 +308,11 @@ later datapath reset.
      - Result
    * - ``cfg_seq bmc``
      - bounded, depth 22
-     - Pass, in 81 s and 83 CPU s (``make formal`` of the two ``cfg_seq``
-       tasks alone, on a machine shared with a synthesis run)
+     - Pass, in 279 s and 128 CPU s (``make formal`` in the ``make ci`` of
+       the ``.ci/run`` of commit 88b7d2f, beside ``make test``)
    * - ``cfg_seq cover``
      - cover, depth 22
-     - Every cover reached within depth 22, in 25 s and 28 CPU s (the same
+     - Every cover reached within depth 22, in 51 s and 33 CPU s (the same
        run)
 
 What is left out
