@@ -182,7 +182,9 @@ it. A port whose path ends at another port keeps the ideal edge. Until the
 tree exists the clocks are ideal and nothing changes. On a placed ``lmb_link``
 of earlier sources, the hold repair after clock tree synthesis had stopped at
 its buffer limit without this step, and with it only small violations were
-left, which the flow's hold repair fixed (see `Layout results`_).
+left for the flow's later hold repair. The layout of ``lmb_link`` on the
+landed sources still ends with one hold path failing at BC (see
+`Layout results`_).
 
 Timing exceptions
 -----------------
@@ -292,7 +294,8 @@ slack below is somewhat pessimistic against a speed mapping.
 
 The figures below are those of ``make synth`` (``SYNTH_TOPS`` at its
 default, ``lmb_top``) on a copy of ``rtl/`` taken at 2026-12-21 17:34:02 UTC,
-which holds the logic of this version. Two later changes turned the depth of
+which holds the logic of the landed sources except in ``lmb_pktdec``,
+``lmb_rdret`` and ``lmb_cfg`` (below). Two later changes turned the depth of
 the read capture's RD queue and the width of the read aligner's window into
 package sizes, for the layout builds. At full size they keep the values of
 the copy (64 entries and eight words), as read in the change, so the design
