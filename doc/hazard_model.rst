@@ -91,33 +91,27 @@ default. Each design choice has a constant at the top of the model. Turning
 one off gives the counterexample listed, and each counterexample has a
 directed test in ``dv/unit/admit/test_admit.py``.
 
+The default run is the one that ``make model`` runs, and in ``make model`` it
+reaches 52,098 states with no error. The other runs were made by hand with
+rumur, and only their results are given.
+
 .. list-table::
    :header-rows: 1
 
    * - Run
-     - States
      - Result
    * - Default (2 slots, 3 requests, liveness on)
-     - 52,098
      - no error
    * - 1 slot, 4 requests (liveness on)
-     - 253,467
      - no error
    * - ``DRAIN_LETS_READS`` off (1 slot, 4 requests)
-     - 2,115
      - deadlock
    * - ``STRICT_CHAIN`` off
-     - 17,043
      - DRAM invariant fails
    * - ``HOLD_ON_WRITE`` off
-     - 8,023
      - DRAM invariant fails
    * - ``URGENT_ALL`` off
-     - 13,653
      - urgency invariant fails
-
-The checker runs on several threads, so the state count at which a
-counterexample is found changes from run to run.
 
 The counterexamples, in words:
 

@@ -133,7 +133,7 @@ Findings
 
 With the bring-up rules exactly as the specification states them, the
 model fails the credit invariant in two ways. Both are described with
-their resolution in the unit document (``doc/link.rst``, Model findings).
+their resolution in the unit document (Link layer, Model findings).
 
 #. ``EPOCH_ECHO`` false. The host resets right after it came up, receives
    an INIT_ACK that the block sent before, and comes up alone. The block
@@ -145,42 +145,36 @@ their resolution in the unit document (``doc/link.rst``, Model findings).
 Runs
 ----
 
-The runs were made with rumur by hand on a shared machine, and their run
-times are not given here. The default run is the short one. The wide run is
-the scaled configuration with a window of four in a sequence space of eight
-and runs far longer.
+The default run is the one that ``make model`` runs. In ``make model`` it
+reaches 215,037 states with no error, and liveness holds. The other runs
+were made by hand with rumur, with the constants below changed, and only
+their results are given. The wide run is the scaled configuration with a
+window of four in a sequence space of eight and runs far longer.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Constants changed from the default
-     - States
      - Result
    * - default
      - none
-     - 215,037
      - no error, liveness holds
    * - wrap
      - ``ITEMS`` 5, ``MAX_RESET`` 0
-     - 236,769
      - no error, liveness holds
    * - wide
      - ``SEQ_MOD`` 8, ``WINDOW`` 4, ``DUP_MAX`` 4, ``ITEMS`` 3, ``RXBUF`` 2,
        ``CREDIT_MOD`` 4
-     - 9,136,387
      - no error, liveness holds
    * - wide, two in flight
      - as wide, ``CHAN`` 2, ``CHECK_LIVENESS`` false
-     - over 68,900,000
-     - stopped without an error, not complete
+     - stopped without an error before it finished
    * - finding 1
      - ``EPOCH_ECHO`` false
-     - 49,952
      - credit invariant fails
    * - finding 2
      - ``LONG_MEM_INIT`` false
-     - 69,602
      - credit invariant fails
 
 What the model leaves out

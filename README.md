@@ -255,7 +255,7 @@ built or a weakness that was found, with its reason.
 | Scheduler checker's bank-state rule tried once | The violation cases of `dv/unit/sched/test_sched_check.py` trip `a_bank_state` of `lmb_sched_check` only with a RD to a closed bank. An ACT to an open bank, a RD or WR to a row that is not open, a PRE to a closed bank, a rank command with a bank of its rank open and a REFsb with a bank of its index open are not tried. |
 | Skew of Gray-coded pointers not checked | The asynchronous clock groups of `syn/constraints.sdc` leave the skew between the bits of a Gray-coded pointer unconstrained, and no report checks it (doc/physical.rst, Timing exceptions). |
 | Fast-corner arcs without a slow-corner match | OpenSTA warns (STA-1111) that the arcs of the XOR2, XNOR2 and HAxp5 cells in the fast-corner library have no match in the slow-corner library, which is of an older release. How the fast corner times these arcs has not been checked. |
-| Murphi models are cut down | The link model's default run has one flit in flight, and a run with two did not finish in ten minutes. The hazard model leaves out IDs, errors, several blocks and the second sub-channel (doc/link_model.rst, doc/hazard_model.rst). |
+| Murphi models are cut down | The link model's default run has one flit in flight, and a run by hand with two in flight was stopped before it finished. The hazard model leaves out IDs, errors, several blocks and the second sub-channel (doc/link_model.rst, doc/hazard_model.rst). |
 | Planted fault M009 waived | The reset value of free `lmb_queues_wrq` entries can be seen only across the queues and the scheduler, which masks invalid entries, so no test can see it, and an eqy proof on earlier sources did not finish. It is the only waiver. |
 | Admission proofs of the planted faults are long | The eqy proofs of M010, M012 and M013 are single ABC runs (167 to 212 CPU s each in the `make mutants-ci` of the `.ci/run` of 22 December 01:21 UTC). Their limit is 30 minutes of CPU time per process, so a busy machine slows them but cannot stop them, with four hours of wall time as a backstop. |
 | Mode write after self-refresh exit in 2x mode | The specification makes the mode write the first command after SRX, so no refresh can pair the counts first, and the 2x refresh counts can be odd at that write. The DDR5 pairing rule was not checked for this case. |
