@@ -243,12 +243,14 @@ queued the packer sends one payload per link cycle.
 Latency
 -------
 
-With the unit idle, a 32-byte read leaves on ``rsp_*`` about 10.5 link cycles
-after its last beat arrives on ``rd_beats_i``, and a forwarded read about 9.5
-link cycles after its last sector is taken (minimum over the unit tests).
-Three memory cycles go to capture and correction, about three link cycles to
-the crossing, three to reassembly and the pick, and the rest to the packer
-and its output register.
+With the unit idle, a read from the DRAM spends three memory cycles in
+capture and correction after its last beat arrives on ``rd_beats_i``, about
+three link cycles in the crossing, three in reassembly and the pick, and the
+rest in the packer and its output register. Each case of ``test_rdret`` logs
+the shortest wait of its read responses, from the last beat or the last
+forwarded sector to the response on ``rsp_*``, as ``min read wait``. In the
+``make test`` of the ``.ci/run`` of commit 88b7d2f the shortest over all
+cases was 9.1 link cycles.
 
 Assertions
 ----------
@@ -355,8 +357,9 @@ size (``test_rdret_at_depth`` and ``test_rdret_layout_at_depth``). The node
 passes when the first case passes and the second fails with ``a_rd_room``
 in its log. Past the bound, the RD that follows the first depth RDs comes in
 the cycle of the first RD's last beat, so depth + 1 RDs are unanswered, and
-the assertion stops the run there, 130.9 ns into the test at layout size
-and 247.3 ns at full size. The two cases show that the queue holds exactly
+the assertion stops the run there. In the ``make test`` of the ``.ci/run``
+of commit 88b7d2f that was 130.9 ns into the test at layout size and
+247.2 ns at full size. The two cases show that the queue holds exactly
 its depth.
 
 ``test_rdret_ecc_limit.py`` runs BL16 reads at the full bus rate on both

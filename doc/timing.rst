@@ -406,17 +406,20 @@ of the one cycle without permissions after the change.
 Results
 -------
 
+The results below are those of the ``make ci`` in the ``.ci/run`` of commit
+88b7d2f (22 December 2026, 01:21 UTC). The tests ran in its ``make test``.
+
 .. list-table::
    :header-rows: 1
    :widths: 45 55
 
    * - Run
      - Result
-   * - Verilator ``-Wall`` lint and slang on ``rtl/timing.f``
+   * - ``make lint`` (``lint-timing``: Verilator ``-Wall`` and slang on
+       ``rtl/timing.f``)
      - Clean
-   * - Yosys elaboration of ``lmb_timing`` alone, with the checks of
-       ``make elab``
-     - No latch, no combinational loop, no undriven or x-driven net
+   * - ``make elab`` (Yosys on ``lmb_top``, which holds ``lmb_timing``)
+     - No latch, no combinational loop, no undriven or multiply driven net
    * - ``dv/unit/timing`` ``test_timing``: legal streams, swap window, rank
        commands and coverage
      - Every ``ok_o`` and ``ok_ahead_o`` bit matched the checker in every
@@ -439,7 +442,7 @@ Results
    * - Line and branch coverage in ``make ci`` (``make coverage`` on the
        runs of ``make test``)
      - 91 of 91 lines and 52 of 52 branches (100.0%), ``CoverAheadGuard``
-       hit 1,115 times
+       hit 1,139 times
 
 No formal proof covers the unit. To check that the look-ahead assertions can
 fail, we ran ``small_limits_random`` once on a copy whose look-ahead permission
@@ -450,7 +453,9 @@ in its ninth cycle.
 Synthesis
 ---------
 
-In ``make synth`` of ``lmb_top`` (Physical design, Whole design) the block is
+In ``make synth`` of ``lmb_top`` on the copy of 2026-12-21 17:34:02 UTC
+(Physical design, Whole design), which holds the landed ``lmb_timing``, the
+block is
 318,288 cells, and no endpoint in it fails at the slow corner. The worst setup
 path ending in it has +630.2 ps, from the settings of the reconfiguration
 sequencer (``mem_cfg_o`` of ``lmb_cfg_seq``) into ``flag_close`` of bank
