@@ -451,8 +451,8 @@ ci`` it takes the outcome from the ``make test`` that runs beside it instead
 once the outcome is there, and runs the test itself only if ``make test``
 ended without one. Once ``make test`` has ended, more copies run at once
 (``--jobs-after``). For each row it copies the repository (without
-``build/`` and ``.git``) into the folder, finds the old text (doc/mutants.rst
-says how a moved line is found) and applies the new text. Verilator then lints
+``build/`` and ``.git``) into the folder, finds the old text (Planted faults,
+Moved lines, says how a moved line is found) and applies the new text. Verilator then lints
 the unit's own file list (or, for a unit without one, every list that holds
 the file) to see that the copy still builds, the test's model is built on its
 own, and the test runs with ``--runxfail``.

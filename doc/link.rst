@@ -214,7 +214,7 @@ one case where a valid falls without ready.
 Model findings
 --------------
 
-The protocol model (``doc/link_model.rst``) found two ways for the ends to
+The protocol model (Link protocol model) found two ways for the ends to
 come up with different link states. In both, an INIT_ACK that answered an
 older INIT reaches an end that is down, and that end goes up while the other
 end keeps its old sequence numbers and credit counts. The next class flit

@@ -37,7 +37,7 @@ or a seek does the decoder spend one cycle fetching a head.
 A group starts right after the head or at the byte where the group before it
 ended. Four 5-byte messages take 20 bytes, so at full size that is byte 0 or 4
 of a word, and the decoder keeps one offset bit. The layout build with fewer
-lanes (doc/physical.rst, Layout) keeps as many offset bits as its lane count
+lanes (Physical design, Layout) keeps as many offset bits as its lane count
 needs. At two lanes a group of 5-byte messages is 10 bytes long and the next
 one can start at any even byte.
 
