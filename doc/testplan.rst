@@ -229,7 +229,7 @@ or its watchdog. Seeds are fixed in ``dv/tests/cases/seeds.txt``.
        ``single_bank_read_stream`` beside the DRAM limit of 8 tCK of data
        every ``T_CCD_L`` rounded up to an even number (2/3 at the reset
        timing), and the median RD spacing inside a request and between
-       requests. The statement of work sets no target for this stream. Every
+       requests. No target is set for this stream. Every
        ACT, RD and PRE of the window must go to the stream's bank, and the
        occupancy must reach 95% of the limit, scaled down by the share of the
        window in which a refresh held the rank. A design that issues every

@@ -30,8 +30,8 @@ VERILATOR_ARGS = ["-Wno-SPECIFYIGN", "-Wno-TIMESCALEMOD", "-Wno-UNOPTFLAT"]
 
 
 def ports_only(top, folder):
-    """The runner makes every signal public, which for a netlist multiplies the generated
-    code about nine times, so only the ports of the top are made public."""
+    """Only the ports of the top public, through a control file of its own, because every
+    signal public multiplies the generated code of a netlist about nine times."""
     folder.mkdir(parents=True, exist_ok=True)
     config = folder / "ports.vlt"
     lines = ["`verilator_config"]

@@ -27,7 +27,7 @@ LATENCY_SIZES = (32, 64, 128, 256)
 LATENCY_TRIALS = 12
 LATENCY_GAP = 300
 
-# The statement of work sets no target for a single-bank stream. With every burst at the
+# No target is set for a single-bank stream. With every burst at the
 # slot-rounded T_CCD_L the bus carries exactly the DRAM limit, and the tolerance covers the
 # start and end of the window and a refresh that falls into it beyond its own T_RFC.
 STREAM_TOLERANCE = 0.05
