@@ -95,12 +95,12 @@ Each slot records its block, sub-channel and sector mask, and whether it is
 the newest of its block, open, started and written. ``slot_ready_o`` is high
 when all of the following hold:
 
-- every fill of the slot is done (a merge raises the pending count in the
-  cycle after its decision);
-- every DRAM read of the block that was pending when the slot opened has
-  issued its last RD (the read-wait count);
-- the previous slot of the chain has issued its last WR (the predecessor);
-- no write of the block is in the compare stage (the hold).
+- Every fill of the slot is done (a merge raises the pending count in the
+  cycle after its decision).
+- Every DRAM read of the block that was pending when the slot opened has
+  issued its last RD (the read-wait count).
+- The previous slot of the chain has issued its last WR (the predecessor).
+- No write of the block is in the compare stage (the hold).
 
 When a slot opens, every pending DRAM read of the block that no older slot
 already waits for is pointed at the new slot, and their number is its

@@ -2,7 +2,7 @@ Lucena-MBC architecture
 =======================
 
 Lucena-MBC sits between one host link and one DDR5 RDIMM channel. The host
-sends packets of read and write requests; we decode them, map each request
+sends packets of read and write requests. We decode them, map each request
 onto one of the two 40-bit sub-channels, schedule DDR5 commands per
 sub-channel, and send read data, write completions and error responses back
 in packets. The block is instantiated four times in the memory-expander chip,

@@ -20,7 +20,7 @@ First review
      - Fix, or reason for none
      - Covered by
    * - R1. One write packet holds W1, R2 and W3 to one block. If W3 merges
-       into W1's slot, R2 returns W3's data; if the read is ordered behind
+       into W1's slot, R2 returns W3's data. If the read is ordered behind
        the merged slot instead, the read and the slot wait for each other.
      - data corruption or deadlock
      - A read admitted to a block closes the newest slot of the block to
@@ -111,7 +111,7 @@ First review
        a mix of old and reset values.
      - wrong settings
      - The memory domain captures the image into its own registers and lets
-       it settle; a register reset seen meanwhile aborts it, and the result
+       it settle. A register reset seen meanwhile aborts it, and the result
        is reported once the register domain is back.
      - ``test_reconfig::commit_register_reset`` (under load, with two groups
        in one commit), ``test_reconfig::commit_register_reset_late`` (a reset

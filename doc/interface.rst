@@ -278,11 +278,11 @@ Credits
 Credits count flits per class. The block grants read-class and write-class
 credits, one per free entry of its two 64-flit receive buffers, so the host
 starts with 64 of each after bring-up. The host grants response credits. Each
-flit carries one credit field; the block alternates between the read and
+flit carries one credit field. The block alternates between the read and
 write classes and the host always sends the response class (or none). The
 count is the total granted since bring-up, modulo 256, so a lost or repeated
 field does no harm. A sender may send a new class flit only while it has a
-credit of that class; a replayed flit uses no new credit. The block frees a
+credit of that class, and a replayed flit uses no new credit. The block frees a
 receive-buffer entry when the packet decoder has consumed the flit. A host
 has at most 128 response credits outstanding.
 
@@ -311,7 +311,7 @@ Packet head
      - Meaning
    * - 1:0
      - type
-     - 1 read, 2 write, 3 response; 0 is the fill word
+     - 1 read, 2 write, 3 response, and 0 is the fill word
    * - 3:2
      - address mode
      - 0 full 32-bit address, 1 signed 16-bit delta, 2 signed 8-bit delta,
@@ -321,7 +321,7 @@ Packet head
      - Number of messages minus one (1 to 16 messages)
    * - 15:8
      - destination ID
-     - Must equal ``DEST_ID``; in a response packet, the block's ``DEST_ID``
+     - Must equal ``DEST_ID``. In a response packet, the block's ``DEST_ID``
    * - 25:16
      - length
      - Packet length in 8-byte words, head and padding included
@@ -430,7 +430,7 @@ rank, ``MAP_BG`` and ``MAP_BA`` name one bit per bank-group and bank bit, and
 ``MAP_COL`` names the bits for column bits C9 to C6. Byte address bits 7:5 are
 always C5:C3, so a request stays in one row and one burst group. The row is 18
 bits starting at byte address bit ``MAP_ROW_BASE``. C2:C0 are always 0. Each
-select must name a bit from 8 to 36 and the selects must be distinct; the
+select must name a bit from 8 to 36 and the selects must be distinct. The
 block does not check this. A request whose byte address is at or above
 ``CAPACITY`` x 64 KB gets an address error.
 
@@ -478,8 +478,8 @@ Errors
    * - Address out of range, a request crossing a 256-byte block, a request
        of 64 bytes or more not 64-byte aligned, an address at or above
        the capacity
-     - Error response (status 4) for that request only; its write data is
-       dropped
+     - Error response (status 4) for that request only, and its write data
+       is dropped
    * - Request to a retired rank
      - Error response (status 5) for that request only
 
@@ -506,8 +506,8 @@ Ordering
    * - Read then write of one block, same class
      - The read returns the data from before the write
    * - Write then write of one block, same class
-     - The later write wins byte for byte; a read after both sees the later
-       data where they overlap
+     - The later write wins byte for byte, and a read after both sees the
+       later data where they overlap
    * - A write completion and the data write to DRAM
      - The completion may be sent before the data reaches DRAM. A read
        admitted after the write, in either class, still returns the new data.
@@ -536,7 +536,7 @@ A RD sent in tCK *T* is answered by the DRAM on the beats from
 ``2 * (T + CL)``: 16 beats for BL16, 8 beats for BC8. The block raises
 ``phy_rd_en_o`` on exactly those beats. The PHY returns the beats on
 ``phy_rd_data_i`` with ``phy_rd_valid_i``, in order, after a fixed delay of at
-least one memory cycle; the block relies only on the order and the valid bits.
+least one memory cycle. The block relies only on the order and the valid bits.
 
 The delay also has an upper bound. The last beat of a RD sent in tCK *T*
 must be on ``phy_rd_data_i`` by memory cycle ``T div 4 + 2 * D - 3``, where *D*
@@ -572,11 +572,11 @@ CID bits are 0. ``H`` is 1 and ``L`` is 0, listed as CA0, CA1, CA2, CA3, CA4.
      - CA12:0 = R16:R4, CA13 = R17
    * - WR
      - H L H H L
-     - CA5 = 1 for BL16, 0 for BC8; CA7:6 = BA, CA10:8 = BG
+     - CA5 = 1 for BL16 and 0 for BC8, CA7:6 = BA, CA10:8 = BG
      - CA8:1 = C10:C3, CA10 = 0 for auto-precharge, CA11 = 1
    * - RD
      - H L H H H
-     - CA5 = 1 for BL16, 0 for BC8; CA7:6 = BA, CA10:8 = BG
+     - CA5 = 1 for BL16 and 0 for BC8, CA7:6 = BA, CA10:8 = BG
      - CA0 = C2, CA8:1 = C10:C3, CA10 = 0 for auto-precharge
    * - MRW
      - H L H L L
@@ -617,7 +617,7 @@ CID bits are 0. ``H`` is 1 and ``L`` is 0, listed as CA0, CA1, CA2, CA3, CA4.
    * - NOP
      - H H H H H
      - none
-     - one tCK only; also used to leave power-down and self-refresh
+     - one tCK only, also used to leave power-down and self-refresh
 
 Note that ACT uses CA2 to CA5 for R0 to R3, as in the truth table. The second
 tCK of a two-cycle command is in the tCK after the first, so a two-cycle
@@ -846,15 +846,15 @@ Latch.
 When a commit changes ``REF_CTRL.MODE_2X``, each rank that is awake changes
 mode on its own while the other rank keeps serving:
 
-#. the rank gets no ACT and no RD or WR, and its open banks are closed with
-   PREab;
-#. it gets REFab, in the old mode, until the debt of every index is at most
-   0 (REFsb for single indexes where a REFab would pass the pull-in limit);
-#. when it leaves 2x mode and some index has had an odd number of refreshes
+#. The rank gets no ACT and no RD or WR, and its open banks are closed with
+   PREab.
+#. It gets REFab, in the old mode, until the debt of every index is at most
+   0 (REFsb for single indexes where a REFab would pass the pull-in limit).
+#. When it leaves 2x mode and some index has had an odd number of refreshes
    in 2x mode since the last mode write, it gets extra refreshes, which pay
    no debt, until every index has an even number: a REFab while all four
-   indexes are odd, a REFsb of an odd index while only some are;
-#. it gets the MRW of the new mode. The debt of every index restarts at 0,
+   indexes are odd, a REFsb of an odd index while only some are.
+#. It gets the MRW of the new mode. The debt of every index restarts at 0,
    and the rank's next due point is one interval of the new mode after the
    first tCK of the memory cycle that holds the MRW.
 

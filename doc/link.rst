@@ -48,7 +48,7 @@ Ports
      - ``replay_timeout`` is used here, ``dest_id`` belongs to the decoder
    * - ``mem_ready_i``
      - in
-     - Memory side initialized; the link stays down while it is low
+     - Memory side initialized. The link stays down while it is low
    * - ``link_up_o``
      - out
      - Link state is up

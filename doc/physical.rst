@@ -387,12 +387,12 @@ delays at its ports, and meets its clocks at both corners.
 Unit            Copy taken      Cells   Worst setup slack at WC, ps
 =============== =============== ======= ======================================================
 ``lmb_pktdec``  22:48:34 UTC    77,208  +329.4 on ``clk_link_i``, ``link_up_i`` to
-                                        ``u_wr/u_align/ring_pos_q[3]``; +498.5 in ``u_rd``
+                                        ``u_wr/u_align/ring_pos_q[3]``, and +498.5 in ``u_rd``
 ``lmb_rdret``   23:28:38 UTC    158,404 +304.6 on ``clk_link_i``, ``rsp_ready_i`` to
-                                        ``u_packer/cq_count_q[4]``; +501.6 on ``clk_mem_i``
+                                        ``u_packer/cq_count_q[4]``, and +501.6 on ``clk_mem_i``
                                         in ``g_sc[0].u_capture``
-``lmb_cfg``     23:42:16 UTC    81,715  +204.3 on ``pclk_i``, ``paddr_i[5]`` to ``prdata_o[6]``;
-                                        +721.9 on ``clk_mem_i``, +730.9 on ``clk_link_i``
+``lmb_cfg``     23:42:16 UTC    81,715  +204.3 on ``pclk_i``, ``paddr_i[5]`` to ``prdata_o[6]``,
+                                        +721.9 on ``clk_mem_i`` and +730.9 on ``clk_link_i``
 =============== =============== ======= ======================================================
 
 All three copies were taken on 21 December 2026. Hold is positive at both

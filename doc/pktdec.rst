@@ -118,7 +118,7 @@ a flit with a marked head, as they also do after reset. A read packet whose
 groups are in the FIFO without a verdict is closed with a drop verdict and its
 groups are discarded. A write packet that is still reading its message list is
 dropped. A write packet that is already sending stops at the next write whose
-data has not started; a write whose data has started is completed with zero
+data has not started. A write whose data has started is completed with zero
 bytes and its request is sent, because ``lmb_wdata`` must find every entry of
 a request that admission takes. Requests after it are dropped. The host treats
 every request in flight on a dropped link as lost.

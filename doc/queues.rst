@@ -87,10 +87,10 @@ Stage one
 For each class the queue picks, per bank, one entry among those that are
 ready:
 
-#. the oldest urgent entry, where urgent means overdue (reads), urgent (write
-   slots) or already started on its column commands;
-#. otherwise the oldest row hit;
-#. otherwise the oldest entry.
+#. The oldest urgent entry, where urgent means overdue (reads), urgent (write
+   slots) or already started on its column commands.
+#. Otherwise the oldest row hit.
+#. Otherwise the oldest entry.
 
 Because an urgent entry stays the winner of its bank until its last column
 command has issued, the row hits behind it are held. For the auto-precharge

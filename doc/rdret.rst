@@ -322,7 +322,7 @@ the addresses of the bursts that had errors.
    * - ``scrub_reads``
      - one scrub read at a time between host reads, errors on 3% (single)
        and 1% (double) of scrub beats
-     - scrub outcome, data and event address against the SEC-DED model;
+     - scrub outcome, data and event address against the SEC-DED model, and
        host ECC counts and responses unaffected
    * - ``rd_queue_near_depth``
      - 256-byte reads, an RD every two memory cycles in slot 0 on every

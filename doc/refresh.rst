@@ -107,15 +107,16 @@ scheduler decides. Debt is paid at the same point. The command itself is on
    * - ``RANK_ZQ_START``, ``RANK_ZQ_LATCH``
      - Rank held. PREab, then MPC with opcode 0x05 or 0x04
    * - ``RANK_PD_ENTER``, ``RANK_POWER_DOWN``
-     - Rank held. PDE; then PDX as soon as a reason to leave comes up
+     - Rank held. PDE, then PDX as soon as a reason to leave comes up
    * - ``RANK_ENTER``, ``RANK_ASLEEP``
-     - Rank held. PREab, REFab while debt is owed, then SRE; then nothing
+     - Rank held. PREab, REFab while debt is owed, then SRE, and then
+       nothing
    * - ``RANK_EXIT``, ``RANK_EXIT_MODE``, ``RANK_EXIT_REFRESH``
      - Rank held. SRX, the MRW of MR4 if the committed mode changed during
        self-refresh, then the exit REFab
    * - ``RANK_SETUP``, ``RANK_READY``
-     - The MRW of MR4 with traffic off, then SRE for a retired rank; then
-       waiting for traffic
+     - The MRW of MR4 with traffic off, then SRE for a retired rank, and
+       then waiting for traffic
 
 In same-bank mode the indexes at ``must`` are served in turn, starting
 after the index of the last REFsb, and an index already past ``must`` goes

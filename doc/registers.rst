@@ -416,7 +416,7 @@ Latency and initialization, group 6
    * - 0x060
      - ``LAT``
      - RW
-     - 7:0 CL, 15:8 CWL, in tCK; CL at most 120 and CWL from 28 to 120
+     - 7:0 CL, 15:8 CWL, in tCK. CL is at most 120 and CWL from 28 to 120
      - 36, 34
    * - 0x064
      - ``INIT_COUNT``
@@ -445,7 +445,7 @@ Timing set, group 0
 Set A is at 0x100 and set B at 0x180, one register per constraint in the
 order below, each holding the value in bits 11:0. The meaning and reset value
 of each are in `Timing constraints`_. ``TIMING_SELECT`` at 0x0F0 (bit 0) picks
-the set that a commit of group 0 makes active; its reset value is 0 (set A).
+the set that a commit of group 0 makes active, and its reset value is 0 (set A).
 Set B resets to the same values as set A.
 
 .. list-table::

@@ -26,9 +26,9 @@ candidate must also pass the timing permissions, the bypass rules below and
 the refresh blocking of its rank. Among the column candidates, and separately
 among the ACT and PRE candidates, the pick takes:
 
-#. an overdue entry (timeout expired for reads, urgent for write slots);
-#. then the highest QoS class, where ``QOS_MAP`` maps the priority to a class;
-#. then the oldest entry, from the queue's age matrix.
+#. An overdue entry (timeout expired for reads, urgent for write slots).
+#. Then the highest QoS class, where ``QOS_MAP`` maps the priority to a class.
+#. Then the oldest entry, from the queue's age matrix.
 
 Row hits come first by construction, because they have a command slot of
 their own. The column command goes into slot 0 when its permission for phase
@@ -266,11 +266,11 @@ Each cycle serves either reads or writes, decided in the mode stage from the
 queue state of the cycle before the candidate stage. Writes are served when
 any of these holds and at least one write slot of the sub-channel is ready:
 
-* a drain is running. It starts when the sub-channel holds ``WATERMARK`` high
-  slots or more and ends when it holds the low mark or fewer;
-* ``slot_starved_i`` is set for the sub-channel;
-* a slot of the sub-channel is urgent;
-* no read is ready.
+* A drain is running. It starts when the sub-channel holds ``WATERMARK`` high
+  slots or more and ends when it holds the low mark or fewer.
+* ``slot_starved_i`` is set for the sub-channel.
+* A slot of the sub-channel is urgent.
+* No read is ready.
 
 A drain whose writes all wait, for example on older reads of their own blocks,
 serves reads in the meantime, so the reads that the writes wait for can issue
