@@ -424,9 +424,9 @@ Request processing
 Address map
 ~~~~~~~~~~~
 
-The byte address is mapped by programmable bit selects. ``MAP_SC`` and
-``MAP_RANK`` name the byte address bit that selects the sub-channel and the
-rank, ``MAP_BG`` and ``MAP_BA`` name one bit per bank-group and bank bit, and
+The byte address is mapped by programmable bit selects. The two fields of
+``MAP_SC_RANK`` name the byte address bit that selects the sub-channel and
+the rank, ``MAP_BG`` and ``MAP_BA`` name one bit per bank-group and bank bit, and
 ``MAP_COL`` names the bits for column bits C9 to C6. Byte address bits 7:5 are
 always C5:C3, so a request stays in one row and one burst group. The row is 18
 bits starting at byte address bit ``MAP_ROW_BASE``. C2:C0 are always 0. Each
