@@ -271,7 +271,8 @@ architecture, and P21 to P30 held.
      - Fixed. The interface specification (Latency) counts the
        slot-rounded T_CCD_L gaps between the bursts of a read as DRAM time, and
        the burst chain of P2 issues them at that spacing. In the ``make
-       test`` of this version ``test_perf`` latency measured 40.7 link cycles
+       test`` of the ``.ci/run`` of commit 88b7d2f ``test_perf`` latency
+       measured 40.7 link cycles
        for 256-byte reads.
      - ``test_perf`` latency (12 trials each of 32, 64, 128 and 256 bytes)
    * - P4. A WR of rank 0 is in slot 0 of cycle *n*, and a RD of rank 1 is
@@ -386,17 +387,18 @@ architecture, and P21 to P30 held.
      - ``test_order::same_address``, sched unit scoreboard
    * - P14. Budgets. An unloaded 64-byte read to a closed bank gets its ACT
        one cycle later through the issue stage and its RD one cycle past
-       T_RCD, 8 tCK or 2.1 link cycles in all. In the ``make test`` of this
-       version ``test_perf`` latency measured 40.1 link cycles for 64-byte
-       reads against a target of 48. The WR data lead is unchanged, and
+       T_RCD, 8 tCK or 2.1 link cycles in all. In the ``make test`` of the
+       ``.ci/run`` of commit 88b7d2f ``test_perf`` latency measured 40.1 link
+       cycles for 64-byte reads against a target of 48. The WR data lead is
+       unchanged, and
        the timing-set commit figure (224 cycles, counted to the first command
        that only the new set allows) grows by one or two cycles against
        1,000.
      - none, holds
      - None needed.
      - ``test_perf`` latency, ``test_reconfig::commit_latency``
-   * - P15. The architecture keeps a chained pick in the issue stage, and the pick
-       stage takes no column while a pick waits there. Held that way, a chain
+   * - P15. The architecture keeps a chained pick in the issue stage, and the
+       pick stage takes no column while a pick waits there. Held that way, a chain
        owns the column slot for its whole length. At the reset set a 256-byte
        write slot chains at T_CCD_L_WR (44 tCK, 11 cycles), so its four WR
        hold the slot for 34 cycles, and a drain of 256-byte slots in eight
