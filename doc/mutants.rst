@@ -201,7 +201,7 @@ Results
 
 The table gives the ``make mutants-ci`` of the ``make ci`` in the
 ``.ci/run`` of commit 88b7d2f, which started on 22 December 2026 at 01:21 UTC
-on the eight cores of an otherwise idle machine. The one later commit changed
+on eight cores. The one later commit changed
 how the tool finds a CPU stop in a test's message, and no row of this run
 ended at a CPU bound. The run had three copies at once and up to three proofs
 beside ``make test``, and four copies once that had ended. Every row has the
