@@ -130,9 +130,9 @@ harnesses are in ``dv/unit/formal_twins``, and the top-level tests are
 ``dv/top/test_*.py``. Each file holds its cocotb tests and one or more plain
 pytest functions, some of them parametrized, that call
 ``lmb_runner.run_sim``, which builds the testbench with Verilator, runs it
-and asserts that every cocotb test passed. ``test_ddr5_check.py`` of the
-scheduler is the exception, with plain Python tests of the DDR5 checker and
-no simulation. Pytest collects only these functions, because the cocotb tests
+and asserts that every cocotb test passed. Only ``test_ddr5_check.py`` of
+the scheduler simulates nothing, and holds plain Python tests of the DDR5
+checker. Pytest collects only the plain functions, because the cocotb tests
 run inside the simulator (``dv/conftest.py`` keeps pytest off them). Builds go
 to ``build/<name>``, or under ``$LMB_BUILD`` if it is set.
 
@@ -436,7 +436,8 @@ swap ternary        ``s ? a : b`` to ``s ? b : a``
 valid to 0          ``out_valid_o = x;`` to ``out_valid_o = 1'b0;``
 =================== ============================================
 
-The test column of each row is then set to the test that should catch it. Later draws only add rows. A row leaves the table only when it does not
+The test column of each row is then set to the test that should catch it.
+Later draws only add rows. A row leaves the table only when it does not
 build or its line is gone.
 
 ``scripts/mutants.py run`` groups the rows by test file and runs each group
@@ -452,10 +453,10 @@ once the outcome is there, and runs the test itself only if ``make test``
 ended without one. Once ``make test`` has ended, more copies run at once
 (``--jobs-after``). For each row it copies the repository (without
 ``build/`` and ``.git``) into the folder, finds the old text (Planted faults,
-Moved lines, says how a moved line is found) and applies the new text. Verilator then lints
-the unit's own file list (or, for a unit without one, every list that holds
-the file) to see that the copy still builds, the test's model is built on its
-own, and the test runs with ``--runxfail``.
+Moved lines, says how a moved line is found) and applies the new text.
+Verilator then lints the unit's own file list (or, for a unit without one,
+every list that holds the file) to see that the copy still builds, the test's
+model is built on its own, and the test runs with ``--runxfail``.
 
 The copies and the proofs have fixed folders, ``build/mutants/slot<n>`` and
 ``build/eqy/<row>``, so two runs in one tree would overwrite each other's

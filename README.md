@@ -101,8 +101,8 @@ and assert its target, and `make figures` collects the lines of the last
 ci` below are those of the `.ci/run` of commit 88b7d2f that started on 22
 December 2026 at 01:21 UTC, on a clean clone with an empty HOME, on eight
 cores, which passed every check. The one commit after it changed how the
-planted-fault tool finds a CPU stop and added a runner test for that. The whole-design figures are
-those of `make synth` on the copy named in the row.
+planted-fault tool finds a CPU stop and added a runner test for that. The
+whole-design figures are those of `make synth` on the copy named in the row.
 
 | Figure | Measured | Target | Measured by |
 |---|---|---|---|
@@ -150,7 +150,8 @@ is missing.
 CI runs every test case with at least one fixed seed. `make regress` runs the
 whole set, which adds seeds 203, 205, 207, 208, 209 and 211 of `test_stress`,
 seeds 105, 107 to 112 and 114 to 116 of `ecc_random_host` and seeds 102,
-105, 107 to 112 and 114 to 116 of `ecc_random_scrub` (`dv/conftest.py`, `CI_SEEDS`).
+105, 107 to 112 and 114 to 116 of `ecc_random_scrub` (`dv/conftest.py`,
+`CI_SEEDS`).
 
 Every testbench model is built once per top level and parameter set, and all
 top-level tests share one lmb_top model. The models are built with only the
