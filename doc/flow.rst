@@ -8,8 +8,8 @@ builds goes under ``build/``, and ``make clean`` removes it.
 
 Continuous integration calls ``.ci/run``. It installs any missing apt package
 that the checks use (ccache among them), makes sure that Verilator 5 and Yosys
-with ``read_slang`` are the builds in ``/usr/local/bin`` and that sby, Yices
-and eqy are there, installs the Python packages pinned in
+with ``read_slang`` are the builds in ``/usr/local/bin`` and that sby, Yices,
+Bitwuzla and eqy are there, installs the Python packages pinned in
 ``dv/requirements.txt`` and runs ``make ci``. It passes with an empty ``HOME``.
 
 ``make ci`` starts lint, elab, formal and mutants-ci in the background, each
@@ -124,11 +124,15 @@ loop. The log is ``build/infra/elab.log``.
 Tests
 -----
 
-Every unit testbench is ``dv/unit/<unit>/test_<unit>.py``, and the top-level
-tests are ``dv/top/test_*.py``. Each file holds the cocotb tests and one plain
-pytest function ``test_<name>()`` that calls ``lmb_runner.run_sim``, which
-builds the testbench with Verilator, runs it and asserts that every cocotb
-test passed. Pytest collects only these functions, because the cocotb tests
+The tests of a unit are ``dv/unit/<unit>/test_<unit>.py`` and, for some
+units, further ``test_*.py`` files beside it. The twins of the formal
+harnesses are in ``dv/unit/formal_twins``, and the top-level tests are
+``dv/top/test_*.py``. Each file holds its cocotb tests and one or more plain
+pytest functions, some of them parametrized, that call
+``lmb_runner.run_sim``, which builds the testbench with Verilator, runs it
+and asserts that every cocotb test passed. Only ``test_ddr5_check.py`` of
+the scheduler simulates nothing, and holds plain Python tests of the DDR5
+checker. Pytest collects only the plain functions, because the cocotb tests
 run inside the simulator (``dv/conftest.py`` keeps pytest off them). Builds go
 to ``build/<name>``, or under ``$LMB_BUILD`` if it is set.
 
@@ -349,8 +353,8 @@ line of the form::
 
     FIGURE commit_latency <value> memory_cycles <= 1000 window=<W>
 
-that is, the name, the value, the unit, the comparison and the target of the
-statement of work (or ``none`` for a figure without a target) and any details
+that is, the name, the value, the unit, the comparison and the target (or
+``none`` for a figure without a target) and any details
 as ``key=value``. ``make figures`` (``scripts/figures.py``) collects these
 lines from the logs into the table ``build/figures.txt``, marks each figure
 as met or missed, and fails if a figure of its list is missing or a
@@ -432,8 +436,8 @@ swap ternary        ``s ? a : b`` to ``s ? b : a``
 valid to 0          ``out_valid_o = x;`` to ``out_valid_o = 1'b0;``
 =================== ============================================
 
-The unit owner then sets the test column to the test that should catch each
-row. Later draws only add rows. A row leaves the table only when it does not
+The test column of each row is then set to the test that should catch it.
+Later draws only add rows. A row leaves the table only when it does not
 build or its line is gone.
 
 ``scripts/mutants.py run`` groups the rows by test file and runs each group
@@ -448,11 +452,11 @@ ci`` it takes the outcome from the ``make test`` that runs beside it instead
 once the outcome is there, and runs the test itself only if ``make test``
 ended without one. Once ``make test`` has ended, more copies run at once
 (``--jobs-after``). For each row it copies the repository (without
-``build/`` and ``.git``) into the folder, finds the old text (doc/mutants.rst
-says how a moved line is found) and applies the new text. Verilator then lints
-the unit's own file list (or, for a unit without one, every list that holds
-the file) to see that the copy still builds, the test's model is built on its
-own, and the test runs with ``--runxfail``.
+``build/`` and ``.git``) into the folder, finds the old text (Planted faults,
+Moved lines, says how a moved line is found) and applies the new text.
+Verilator then lints the unit's own file list (or, for a unit without one,
+every list that holds the file) to see that the copy still builds, the test's
+model is built on its own, and the test runs with ``--runxfail``.
 
 The copies and the proofs have fixed folders, ``build/mutants/slot<n>`` and
 ``build/eqy/<row>``, so two runs in one tree would overwrite each other's

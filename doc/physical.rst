@@ -11,11 +11,14 @@ is OpenSTA.
 Running
 -------
 
-Both targets take a copy of ``rtl/``, ``syn/macros_bb.v``,
-``syn/constraints.sdc`` and ``syn/sta.tcl`` when they start and work on that
-copy only, so files that are edited during a run do not change under it. This
-matters for the timing script too, because OpenROAD reads a script as it runs
-it, and an edit in the middle of a run breaks it. The time of the copy is
+Both targets take a copy of ``rtl/``, ``syn/config.mk``,
+``syn/port_clock.tcl``, ``syn/macros_bb.v``, ``syn/constraints.sdc`` and
+``syn/sta.tcl`` when they start and work on that copy only, so files that are
+edited during a run do not change under it. The flow gets the copied
+``config.mk`` as its design configuration, and that file names the copied
+``port_clock.tcl``. This matters for the scripts in particular, because
+OpenROAD reads a script as it runs it, and an edit in the middle of a run
+breaks it. The time of the copy is
 written to ``snapshot.txt`` next to it, and every timing report repeats it. The
 file lists of ``rtl/`` are rewritten there into plain lists for the flow, one
 per top, with the RAM simulation models replaced by the blackboxes.
@@ -179,7 +182,9 @@ it. A port whose path ends at another port keeps the ideal edge. Until the
 tree exists the clocks are ideal and nothing changes. On a placed ``lmb_link``
 of earlier sources, the hold repair after clock tree synthesis had stopped at
 its buffer limit without this step, and with it only small violations were
-left, which the flow's hold repair fixed (see `Layout results`_).
+left for the flow's later hold repair. The layout of ``lmb_link`` on the
+landed sources still ends with one hold path failing at BC (see
+`Layout results`_).
 
 Timing exceptions
 -----------------
@@ -289,7 +294,8 @@ slack below is somewhat pessimistic against a speed mapping.
 
 The figures below are those of ``make synth`` (``SYNTH_TOPS`` at its
 default, ``lmb_top``) on a copy of ``rtl/`` taken at 2026-12-21 17:34:02 UTC,
-which holds the logic of this version. Two later changes turned the depth of
+which holds the logic of the landed sources except in ``lmb_pktdec``,
+``lmb_rdret`` and ``lmb_cfg`` (below). Two later changes turned the depth of
 the read capture's RD queue and the width of the read aligner's window into
 package sizes, for the layout builds. At full size they keep the values of
 the copy (64 entries and eight words), as read in the change, so the design
@@ -381,12 +387,12 @@ delays at its ports, and meets its clocks at both corners.
 Unit            Copy taken      Cells   Worst setup slack at WC, ps
 =============== =============== ======= ======================================================
 ``lmb_pktdec``  22:48:34 UTC    77,208  +329.4 on ``clk_link_i``, ``link_up_i`` to
-                                        ``u_wr/u_align/ring_pos_q[3]``; +498.5 in ``u_rd``
+                                        ``u_wr/u_align/ring_pos_q[3]``, and +498.5 in ``u_rd``
 ``lmb_rdret``   23:28:38 UTC    158,404 +304.6 on ``clk_link_i``, ``rsp_ready_i`` to
-                                        ``u_packer/cq_count_q[4]``; +501.6 on ``clk_mem_i``
+                                        ``u_packer/cq_count_q[4]``, and +501.6 on ``clk_mem_i``
                                         in ``g_sc[0].u_capture``
-``lmb_cfg``     23:42:16 UTC    81,715  +204.3 on ``pclk_i``, ``paddr_i[5]`` to ``prdata_o[6]``;
-                                        +721.9 on ``clk_mem_i``, +730.9 on ``clk_link_i``
+``lmb_cfg``     23:42:16 UTC    81,715  +204.3 on ``pclk_i``, ``paddr_i[5]`` to ``prdata_o[6]``,
+                                        +721.9 on ``clk_mem_i`` and +730.9 on ``clk_link_i``
 =============== =============== ======= ======================================================
 
 All three copies were taken on 21 December 2026. Hold is positive at both

@@ -37,7 +37,7 @@ or a seek does the decoder spend one cycle fetching a head.
 A group starts right after the head or at the byte where the group before it
 ended. Four 5-byte messages take 20 bytes, so at full size that is byte 0 or 4
 of a word, and the decoder keeps one offset bit. The layout build with fewer
-lanes (doc/physical.rst, Layout) keeps as many offset bits as its lane count
+lanes (Physical design, Layout) keeps as many offset bits as its lane count
 needs. At two lanes a group of 5-byte messages is 10 bytes long and the next
 one can start at any even byte.
 
@@ -118,7 +118,7 @@ a flit with a marked head, as they also do after reset. A read packet whose
 groups are in the FIFO without a verdict is closed with a drop verdict and its
 groups are discarded. A write packet that is still reading its message list is
 dropped. A write packet that is already sending stops at the next write whose
-data has not started; a write whose data has started is completed with zero
+data has not started. A write whose data has started is completed with zero
 bytes and its request is sent, because ``lmb_wdata`` must find every entry of
 a request that admission takes. Requests after it are dropped. The host treats
 every request in flight on a dropped link as lost.
