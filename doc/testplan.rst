@@ -946,6 +946,33 @@ are in ``dv/tests/cases/maint_seeds.txt``.
        the next block without waiting a new period. Every gap is checked
        against the rate in force, and a row hit exactly at it.
      -
+   * - ``test_scrub::scrub_idle_walk``
+     - The walk of ``scrub_open_walk`` under the idle-timeout page policy
+       with an idle time of 160 memory cycles. The four scrub reads of a row
+       come 100 cycles apart and find it open, and the walk comes back to
+       a bank twelve scrub reads later, long after its idle time. Besides the
+       checks of ``scrub_open_walk``, every PRE must come at least 160 memory
+       cycles after the last ACT, RD or WR of its bank, no scrub read may
+       find another row open, and at least 20 scrub reads must find their
+       bank closed.
+     -
+   * - ``test_scrub::scrub_idle_host``
+     - The host traffic and checks of ``scrub_open_host`` under the
+       idle-timeout policy with an idle time of 70 memory cycles. That lies
+       between the rate of 80 and the 62 cycles after a scrub RD at which
+       admission takes the next scrub, so a precharge can come while a
+       scrub read of the open row waits for the rate.
+     -
+   * - ``test_scrub::scrub_closed_host``
+     - The host traffic and checks of ``scrub_open_host`` under the closed
+       page policy, except that row hits and row conflicts are not required.
+     -
+   * - ``test_scrub::scrub_slow_walk``, ``scrub_slow_host``
+     - ``scrub_open_walk`` and ``scrub_open_host`` on a slower timing set,
+       the one of ``test_data`` (``T_RCD`` and ``T_RP`` of 40 tCK, ``T_RC``
+       of 118, ``T_WR`` of 116 and others) with ``T_RFC1`` of 902 tCK,
+       ``T_XS`` of 924, CL 40 and CWL 38, with the same checks.
+     -
    * - ``test_ecc_random::ecc_mixed_burst``
      - Six host reads with scrub off, each of one burst or two that hold a
        corrected data beat and an uncorrectable beat: in one sector, in the
@@ -1007,6 +1034,11 @@ The maintenance tests depend on these decisions.
    * - Does a corrected beat of a poisoned sector count in ``ERR_ECC_CE``?
      - Yes. Every corrected beat counts, whatever the other beats of its
        sector hold.
+   * - How late may the idle-timeout precharge come?
+     - The register description gives no latest time, so the tests take the
+       idle time as a lower bound only. ``scrub_idle_walk`` instead requires
+       that no bank is still open when the walk comes back to it, about
+       1,200 memory cycles after its last read.
 
 
 Stress

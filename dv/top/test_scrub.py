@@ -10,7 +10,7 @@ from lmb_ddr5 import ACT, PRE, RD, WR
 from lmb_format import ECC_CLEAN, ECC_UNCORRECTABLE, STATUS_POISONED
 from lmb_link_host import Request
 from lmb_ref import AddressMap, bursts_of, ecc_decode
-from lmb_tb import (REG_ERR_ECC_CE, REG_ERR_ECC_UE, REG_INT_ENABLE, REG_INT_STATUS, REG_RETIRE,
+from lmb_tb import (REG_ERR_ECC_CE, REG_ERR_ECC_UE, REG_INT_ENABLE, REG_INT_STATUS, REG_RETIRE, TIMING_SLOW,
                     MaintTestbench, Settings)
 from lmb_top_common import place, run_top
 from test_ecc_random import check_counters, check_scrub, read_back
@@ -317,8 +317,9 @@ APPLY_EARLIEST = 5 + 3
 APPLY_LATEST = 3 + 2 * 6 + 3 + 5 + 3 + 4
 
 
-def open_testbench(dut, rate):
-    tb = scrub_testbench(dut, rate, amap=AddressMap(capacity=CAPACITY_UNITS, **OPEN_MAP), page_policy=OPEN_PAGE)
+def open_testbench(dut, rate, page_policy=OPEN_PAGE, **overrides):
+    tb = scrub_testbench(dut, rate, amap=AddressMap(capacity=CAPACITY_UNITS, **OPEN_MAP), page_policy=page_policy,
+                         **overrides)
     for device in tb.devices:
         device.record_commands = True
     return tb
@@ -498,9 +499,10 @@ async def commit_scrub(tb):
     return written
 
 
-@cocotb.test()
-async def scrub_open_walk(dut):
-    tb = open_testbench(dut, OPEN_RATE)
+async def walk_alone(tb, label):
+    """Scrub alone at OPEN_RATE over the open-page map, with errors in five 256-byte blocks
+    ahead of the walk. Checks the walk, the spacing, the counters and the write-backs, and
+    returns the gap summary, the scrub reads, the bank history and the tCK of the start."""
     start = await open_bring_up(tb)
     rng = random.Random(tb.seed + 15)
     order = scrub_bursts_of(tb)
@@ -558,10 +560,16 @@ async def scrub_open_walk(dut):
             problems.append(f"sc{sc} {key}: a block with an uncorrectable beat was written")
 
     kinds, exact, median = gap_summary(gaps)
-    report(f"SCRUB_OPEN_WALK reads={len(reads)} rate={OPEN_RATE} hits={kinds['hit']} closed={kinds['closed']} "
+    report(f"{label} reads={len(reads)} rate={OPEN_RATE} hits={kinds['hit']} closed={kinds['closed']} "
            f"conflicts={kinds['conflict']} exact_checked={exact} shortest_gap={min(gap for gap, _, _ in gaps)} "
            f"median_miss_gap={median} problems={len(problems)}")
     assert not problems, "; ".join(problems[:6])
+    return kinds, exact, reads, history, start
+
+
+@cocotb.test()
+async def scrub_open_walk(dut):
+    kinds, exact, reads, _, _ = await walk_alone(open_testbench(dut, OPEN_RATE), "SCRUB_OPEN_WALK")
     assert exact >= 40 and kinds["conflict"] >= 4, \
         f"{exact} row hits held to the rate alone and {kinds['conflict']} row conflicts in {len(reads)} scrub reads"
 
@@ -638,9 +646,12 @@ class NearScrub:
             await ClockCycles(tb.dut.clk_link_i, rng.randint(8, 40))
 
 
-@cocotb.test()
-async def scrub_open_host(dut):
-    tb = open_testbench(dut, OPEN_HOST_RATE)
+async def host_beside(tb, label, rate=OPEN_HOST_RATE):
+    """NearScrub traffic for OPEN_HOST_CYCLES beside scrub at the rate, then scrub stopped
+    and every written block read back. Checks every response with the reference model, the
+    walk with the blocks it may leave out, the spacing, the write-back of corrected blocks
+    kept from host writes and the counters. Returns the row access kinds of host and scrub
+    reads, the number of write-backs checked and the host CE count."""
     start = await open_bring_up(tb)
     ledger = tb.attach_ledger()
     rng = random.Random(tb.seed + 16)
@@ -675,7 +686,7 @@ async def scrub_open_host(dut):
 
     numbers, problems = check_walk(reads, order, skippable)
     # host requests go first, so a scrub read may wait longer than the rate alone asks
-    gaps, spacing = check_spacing(reads, history, RateTimeline(OPEN_HOST_RATE), exact_hits=False)
+    gaps, spacing = check_spacing(reads, history, RateTimeline(rate), exact_hits=False)
     problems += spacing
 
     # row hits and conflicts of host and scrub reads, against the bank's previous column command
@@ -706,17 +717,27 @@ async def scrub_open_host(dut):
     host_ce, host_ue = await check_counters(tb, ledger)
     scrub_ce, scrub_ue, scrub_problems = await check_scrub(tb, ledger)
     problems += scrub_problems
-    report(f"SCRUB_OPEN_HOST responses={tb.host.responses} written_blocks={len(traffic.written)} "
-           f"scrub_reads={len(reads)} skipped={numbers[-1] + 1 - len(numbers) if numbers else 0} rate={OPEN_HOST_RATE} "
-           f"shortest_gap={min(gap for gap, _, _ in gaps)} exact_gaps={sum(1 for gap, _, _ in gaps if gap == OPEN_HOST_RATE)} "
+    report(f"{label} responses={tb.host.responses} written_blocks={len(traffic.written)} "
+           f"scrub_reads={len(reads)} skipped={numbers[-1] + 1 - len(numbers) if numbers else 0} rate={rate} "
+           f"shortest_gap={min(gap for gap, _, _ in gaps)} exact_gaps={sum(1 for gap, _, _ in gaps if gap == rate)} "
            + " ".join(f"{owner}_{kind}={count}" for (owner, kind), count in sorted(kinds.items()))
            + f" host_ce={host_ce} scrub_ce={scrub_ce} written_back_checked={checked} problems={len(problems)}")
     assert not problems, "; ".join(problems[:6])
+    return kinds, checked, host_ce
+
+
+def check_host_beside(tb, kinds, checked, host_ce):
     for owner in ("host", "scrub"):
         for kind in ("hit", "conflict"):
             assert kinds.get((owner, kind), 0) > 0, f"no {owner} read was a row {kind}"
     assert checked >= 2, f"{checked} corrected blocks kept from host writes were scrubbed"
-    assert ledger.checked_beats > 0 and host_ce > 0, "no host read met a corrected beat"
+    assert tb.ledger.checked_beats > 0 and host_ce > 0, "no host read met a corrected beat"
+
+
+@cocotb.test()
+async def scrub_open_host(dut):
+    tb = open_testbench(dut, OPEN_HOST_RATE)
+    check_host_beside(tb, *await host_beside(tb, "SCRUB_OPEN_HOST"))
 
 
 @cocotb.test()
@@ -806,11 +827,96 @@ async def scrub_open_rate(dut):
     assert exact >= 8, f"{exact} row hits held to the rate alone in {len(reads)} scrub reads"
 
 
+# Idle-timeout page policy and a slower timing set
+
+# In the walk a row stays open 160 memory cycles after its last command, longer than the
+# rate, so the scrub reads of one row hit it. Its bank comes round again twelve scrub reads
+# later, long after the idle time, and must then be closed. Beside the host the idle time of
+# 70 cycles lies between the rate and the rate less the take ahead, so that the precharge can
+# come while a scrub read of the open row waits for the rate.
+IDLE_WALK_TIMEOUT = 160
+IDLE_HOST_TIMEOUT = 70
+PAGE_CLOSED = 0
+PAGE_IDLE = 2
+# The slower set of test_data with T_RFC1 and T_XS of a larger die, and CL 40 and CWL 38
+TIMING_SLOWER = dict(TIMING_SLOW, T_RFC1=902, T_XS=924)
+SLOW_SETTINGS = {"timing": TIMING_SLOWER, "cl": 40, "cwl": 38}
+
+
+def idle_page(timeout):
+    return PAGE_IDLE | timeout << 8
+
+
+def idle_gaps(history, since):
+    """Memory cycles from the last ACT, RD or WR of a bank to each PRE of it from a tCK on."""
+    gaps = []
+    for commands in history.banks.values():
+        last = None
+        for tck, name in commands:
+            if name == PRE:
+                if last is not None and tck >= since:
+                    gaps.append((tck // 4 - last // 4, tck))
+                last = None
+            else:
+                last = tck
+    return sorted(gaps)
+
+
+@cocotb.test()
+async def scrub_idle_walk(dut):
+    tb = open_testbench(dut, OPEN_RATE, idle_page(IDLE_WALK_TIMEOUT))
+    kinds, exact, reads, history, start = await walk_alone(tb, "SCRUB_IDLE_WALK")
+    gaps = idle_gaps(history, start)
+    early = [(gap, tck) for gap, tck in gaps if gap < IDLE_WALK_TIMEOUT]
+    report(f"SCRUB_IDLE_PRECHARGE timeout={IDLE_WALK_TIMEOUT} precharges={len(gaps)} "
+           f"shortest_idle={gaps[0][0] if gaps else None} longest_idle={gaps[-1][0] if gaps else None}")
+    assert not early, f"{len(early)} PRE less than {IDLE_WALK_TIMEOUT} idle memory cycles after the bank's " \
+                      f"last command with scrub alone, first {early[0][0]} cycles at tCK {early[0][1]}"
+    assert kinds["conflict"] == 0, \
+        f"{kinds['conflict']} scrub reads found another row open, although the walk comes back to a bank " \
+        f"long after its idle time of {IDLE_WALK_TIMEOUT} cycles"
+    assert exact >= 40 and kinds["closed"] >= 20 and len(gaps) >= 20, \
+        f"{exact} row hits held to the rate alone, {kinds['closed']} reads of closed banks and {len(gaps)} " \
+        f"idle precharges in {len(reads)} scrub reads"
+
+
+@cocotb.test()
+async def scrub_idle_host(dut):
+    tb = open_testbench(dut, OPEN_HOST_RATE, idle_page(IDLE_HOST_TIMEOUT))
+    check_host_beside(tb, *await host_beside(tb, "SCRUB_IDLE_HOST"))
+
+
+@cocotb.test()
+async def scrub_closed_host(dut):
+    # The closed policy precharges after a request unless a queued one hits its row, so row
+    # hits and conflicts are not required here.
+    tb = open_testbench(dut, OPEN_HOST_RATE, PAGE_CLOSED)
+    _, checked, host_ce = await host_beside(tb, "SCRUB_CLOSED_HOST")
+    assert checked >= 2, f"{checked} corrected blocks kept from host writes were scrubbed"
+    assert tb.ledger.checked_beats > 0 and host_ce > 0, "no host read met a corrected beat"
+
+
+@cocotb.test()
+async def scrub_slow_walk(dut):
+    kinds, exact, reads, _, _ = await walk_alone(open_testbench(dut, OPEN_RATE, **SLOW_SETTINGS), "SCRUB_SLOW_WALK")
+    assert exact >= 40 and kinds["conflict"] >= 4, \
+        f"{exact} row hits held to the rate alone and {kinds['conflict']} row conflicts in {len(reads)} scrub reads"
+
+
+@cocotb.test()
+async def scrub_slow_host(dut):
+    tb = open_testbench(dut, OPEN_HOST_RATE, **SLOW_SETTINGS)
+    check_host_beside(tb, *await host_beside(tb, "SCRUB_SLOW_HOST"))
+
+
 TESTS = {"scrub_walk": "scrub_walk", "scrub_correct": "scrub_correct",
          "scrub_uncorrectable": "scrub_uncorrectable", "scrub_pending_write": "scrub_pending_write",
          "scrub_bandwidth_read": "scrub_bandwidth", "scrub_bandwidth_mix": "scrub_bandwidth",
          "scrub_open_walk": "scrub_open_walk", "scrub_open_host": "scrub_open_host",
-         "scrub_open_rate": "scrub_open_rate"}
+         "scrub_open_rate": "scrub_open_rate", "scrub_idle_walk": "scrub_idle_walk",
+         "scrub_idle_host": "scrub_idle_host", "scrub_closed_host": "scrub_closed_host",
+         "scrub_slow_walk": "scrub_slow_walk",
+         "scrub_slow_host": "scrub_slow_host"}
 
 
 # tests that fail on the block as it is, with the reason seen

@@ -232,7 +232,7 @@ built or a weakness that was found, with its reason.
 | Early WR read from the command bus | lmb_wdata reads the SRAM in the WR's own cycle, addressed from the scheduler's command register, so that register reaches the bank arbitration and `wdat_ready_o`. In `make synth` of lmb_top the worst path that ends in lmb_wdata starts at that register and has +763.5 ps. |
 | Power-down waits a little longer than needed | No PDE is decided until CL + 11 tCK after the rank's last RD and T_WR + 3 tCK after its last WR, rounded up to memory cycles, plus three cycles of the offer pipeline, a few cycles past the DDR5 minimum that the specification states. |
 | ZQCal Start can be late by one refresh | A due ZQCal Start goes ahead of any refresh that has room, but a refresh already under way finishes first, so the Start can come up to T_WR + T_RP + T_RFC after it fell due. |
-| Scrub hold checked under two page policies only | The hold that keeps a scrub RD to `SCRUB_RATE` after the previous one is checked in the admission unit test and at the top level at the reset timing, under the closed page policy (`test_scrub` scrub_walk, scrub_bandwidth_mix) and the open one (scrub_open_walk, scrub_open_host, scrub_open_rate), and within the stress seeds. No directed test runs scrub under the idle-timeout policy or another timing set. From the commit timing of the interface specification, a new rate applies 8 to 30 memory cycles after its `COMMIT` write, a window longer than the 18 cycles between a scrub's take and its RD, so no test is sure to apply one to a scrub read that is already queued. |
+| Scrub hold checked on two timing sets only | The hold that keeps a scrub RD to `SCRUB_RATE` after the previous one is checked in the admission unit test and by `make test` at the top level, with scrub alone and beside host reads and writes. At the reset timing `test_scrub` runs it under the closed page policy (scrub_walk, scrub_closed_host), the open one (scrub_open_walk, scrub_open_host, scrub_open_rate) and the idle-timeout one (scrub_idle_walk with an idle time of 160 memory cycles, scrub_idle_host with 70). scrub_slow_walk and scrub_slow_host run the open policy on the slower set of `test_data` with `T_RFC1` of 902 tCK, CL 40 and CWL 38. No other timing set, and no other policy on the slower set, is run. scrub_bandwidth_read, scrub_bandwidth_mix and the stress seeds run scrub beside traffic but do not check its spacing. The idle-timeout tests hold the precharge to no latest time, because the register description gives none. From the commit timing of the interface specification, a new rate applies 8 to 30 memory cycles after its `COMMIT` write, a window longer than the 18 cycles between a scrub's take and its RD, so no test is sure to apply one to a scrub read that is already queued. |
 | ECC counts follow the responses | An event reaches its counter up to 64 register clock cycles after the last beat of its burst, so a count read right after a response can still be short. The tests read the counters once two reads agree. |
 | ECC log order within a memory cycle | Sectors of the two sub-channels decoded in the same memory cycle are logged in sub-channel order, so `LOG_ECC_ADDR` can name a burst of sub-channel 1 whose RD was 2 tCK earlier than the sub-channel 0 burst decoded beside it. The host ECC check of `test_ecc_random` accepts either burst of such a pair (seed 107 had one). |
 | Commit time-out shown only through settings | Traffic cannot hold a rank, so `test_reconfig` commit_timeout_rate, commit_timeout_retire and commit_timeout_register_reset provoke the time-out with T_RFC as long as tREFI and `COMMIT_WAIT` at 3,000 memory cycles. The reset value of 65,536 is only read back. |
