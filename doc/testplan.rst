@@ -996,6 +996,29 @@ are in ``dv/tests/cases/maint_seeds.txt``.
        model as well, and a block that scrub corrected after its last flip,
        with no host write near the scrub read, must read clean afterwards.
      - S1
+   * - ``test_ecc_counts::ecc_counts_paced``
+     - 64 blocks of 256 bytes get a corrected data beat and an uncorrectable
+       beat in every sector, and 520 reads of them are sent one every 24
+       memory cycles with scrub off. Each read brings 16 events, fewer than
+       leave for the register clock in that time at one per memory cycle.
+       ``ERR_ECC_CE`` and ``ERR_ECC_UE`` must both reach 4,160, the count of
+       the injection and of the model, past the 4,095 events that the memory
+       side can hold pending. ``INT_STATUS.ECC_CE`` and ``ECC_UE`` must be
+       set and ``LOG_ECC_ADDR`` must name the model's last burst. A write of
+       any value must then clear both counters, and four more reads must
+       count 32 in each.
+     -
+   * - ``test_ecc_counts::ecc_counts_flood``
+     - All 256 blocks of 256 bytes get seven corrected data beats and one
+       uncorrectable beat in every sector, and 512 reads of them are kept in
+       flight, up to 112 at a time, so that events arrive many times faster
+       than they leave. Every response is checked with the model, all 512
+       must be poisoned, and ``LOG_ECC_ADDR`` must name the model's last
+       burst. The counters must reach 28,672 and 4,096, one per corrected
+       beat and per poisoned sector as the interface specification counts.
+       This fails and is kept as an expected failure (README.md, Known
+       issues).
+     -
 
 The maintenance tests depend on these decisions.
 
@@ -1034,6 +1057,12 @@ The maintenance tests depend on these decisions.
    * - Does a corrected beat of a poisoned sector count in ``ERR_ECC_CE``?
      - Yes. Every corrected beat counts, whatever the other beats of its
        sector hold.
+   * - Is the saturation of the error counters at 0xFFFFFFFF tested?
+     - No. Events reach the register clock at one per memory cycle at most,
+       so 2^32 of them take about 7.8 s of memory clock, and a write clears
+       a counter rather than loading it. The top-level tests run
+       ``ERR_ECC_CE`` and ``ERR_ECC_UE`` to 4,160 and check that a write
+       clears them.
    * - How late may the idle-timeout precharge come?
      - The register description gives no latest time, so the tests take the
        idle time as a lower bound only. ``scrub_idle_walk`` instead requires

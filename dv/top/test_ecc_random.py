@@ -135,6 +135,13 @@ async def check_counters(tb, ledger):
     assert low <= ce <= high, f"ERR_ECC_CE {ce}, the model expects {low} to {high} ({sites})"
     low, high = ledger.host_ue
     assert low <= ue <= high, f"ERR_ECC_UE {ue}, the model expects {low} to {high}"
+    problem = log_problem(ledger, log)
+    assert problem is None, problem
+    return ce, ue
+
+
+def log_problem(ledger, log):
+    """LOG_ECC_ADDR against the model's last host event, or None if it matches."""
     last = ledger.last_host_event()
     if last is not None:
         sc, burst, uncorrectable = last
@@ -152,10 +159,9 @@ async def check_counters(tb, ledger):
             wants.append(want)
             if mixed:
                 wants.append(want ^ 1 << 31)
-        if not later:
-            assert log in wants, \
-                f"LOG_ECC_ADDR {log:#010x}, the model expects one of {', '.join(f'{w:#010x}' for w in wants)}"
-    return ce, ue
+        if not later and log not in wants:
+            return f"LOG_ECC_ADDR {log:#010x}, the model expects one of {', '.join(f'{w:#010x}' for w in wants)}"
+    return None
 
 
 async def check_scrub(tb, ledger):

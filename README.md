@@ -246,7 +246,7 @@ built or a weakness that was found, with its reason.
 | Top-level tests have no simulated-time bound | `dv/common/lmb_budget.py` bounds the unit tests only. A hung top-level test is stopped by its own cycle watchdog, or else by the CPU bound of its simulation (doc/flow.rst, Bounds of a test), which for `test_scrub` is 1,265 CPU s, so a hang there costs about 20 minutes of one core before the test fails. |
 | Gate-level and model targets bounded by wall time | `make gls`, `make gate-rtl` and `make xcheck` stop after `GATE_TIMEOUT` (3,600 s) of wall time and `make model` after 300 s, so on a loaded machine a run that would pass can fail. Such a stop is a failure, never a pass. |
 | Stress seeds only in regress | CI runs seeds 201 and 202 of `test_stress` while `make regress` runs the rest. Traffic now reaches a rank while it is retired or returned to service. |
-| ECC event counts are exact only up to 4,095 pending events | The memory side keeps two 12-bit pending counters; the logged address is that of the latest event of each kind. Past 4,095 the counters saturate and the events beyond are lost, as `test_rdret_ecc_limit` checks at the unit ports. The register counters `ERR_ECC_CE` and `ERR_ECC_UE` were not run past that limit. |
+| ECC events beyond 4,095 pending are lost | The memory side keeps two 12-bit pending counters, and the logged address is that of the latest event of each kind. Past 4,095 the counters saturate and the events beyond are lost, as `test_rdret_ecc_limit` checks at the unit ports. At the top level, `test_ecc_counts` ecc_counts_paced sends 520 reads of 256 bytes with a corrected and an uncorrectable beat in every sector, one every 24 memory cycles, and `ERR_ECC_CE` and `ERR_ECC_UE` both reach 4,160 as the model counts. A write then clears both. ecc_counts_flood keeps up to 112 reads of 256 bytes in flight, each sector with seven corrected beats and one uncorrectable beat. Its 512 reads hold 28,672 corrected beats and 4,096 poisoned sectors, which the interface specification counts one each, but the counters read 6,183 and 4,095 once settled (seed 71, in a run of `dv/top/test_ecc_counts.py` alone, which `make test` runs as well). Every response and `LOG_ECC_ADDR` are as the model expects. The test stays in `make test` as an expected failure. Saturation at 0xFFFFFFFF is not tested, because 2^32 events take about 7.8 s of memory clock at one per cycle and a write clears a counter instead of loading it. |
 | Link proofs are bounded | The replay-buffer properties hold to depths 16 to 30 (`make formal`); a full buffer and sequence wrap are reached only in simulation. |
 | Murphi models are cut down | The link model's default run has one flit in flight, and a run with two did not finish in ten minutes. The hazard model leaves out IDs, errors, several blocks and the second sub-channel (doc/link_model.rst, doc/hazard_model.rst). |
 | Planted fault M009 waived | The reset value of free `lmb_queues_wrq` entries can be seen only across the queues and the scheduler, which masks invalid entries, so no test can see it, and an eqy proof on earlier sources did not finish. It is the only waiver. |
