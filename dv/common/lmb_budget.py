@@ -33,6 +33,7 @@ BOUNDS_US = [
     ("test_rdret_ecc_limit.*", 60),
     ("test_refresh.*", 50),
     ("test_sched.*", 120),
+    ("test_maint_delay.*", 60),
     ("test_secded.*", 30),
     ("test_timing.*", 10),
     ("test_wdata.*", 70),

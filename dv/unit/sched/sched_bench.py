@@ -114,6 +114,9 @@ class SchedBench:
         self.window_cycles = 0
         self.hooks = []
         self.alternate = False  # one new read per cycle over both sub-channels
+        # Power-down, self-refresh on idle and ZQ calibration, off unless a test sets them
+        self.power = {"pd_en": 0, "pd_idle": 0, "sr_en": 0, "sr_idle": 0, "t_pd": 17,
+                      "zq_en": 0, "zq_interval": 0, "t_zqcal": 2200, "t_zqlat": 66}
 
     # Setup
     async def start(self, traffic=True):
@@ -135,6 +138,8 @@ class SchedBench:
         dut.ref_postpone_i.value = self.postpone
         dut.ref_pullin_i.value = self.pullin
         dut.t_refi_i.value = self.t_refi
+        for name, value in self.power.items():
+            getattr(dut, f"{name}_i").value = value
         dut.rdq_push_valid_i.value = 0
         dut.rdq_push_i.value = 0
         dut.wrq_push_valid_i.value = 0

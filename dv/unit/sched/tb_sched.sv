@@ -19,6 +19,15 @@ module tb_sched #(
     input logic [3:0] ref_postpone_i,
     input logic [3:0] ref_pullin_i,
     input logic [15:0] t_refi_i,
+    input logic pd_en_i,
+    input logic [11:0] pd_idle_i,
+    input logic sr_en_i,
+    input logic [15:0] sr_idle_i,
+    input logic [7:0] t_pd_i,
+    input logic zq_en_i,
+    input logic [15:0] zq_interval_i,
+    input logic [11:0] t_zqcal_i,
+    input logic [7:0] t_zqlat_i,
     input logic [lmb_pkg::NUM_SC-1:0] rdq_push_valid_i,
     output logic [lmb_pkg::NUM_SC-1:0] rdq_push_ready_o,
     input lmb_pkg::rdq_entry_t [lmb_pkg::NUM_SC-1:0] rdq_push_i,
@@ -52,6 +61,15 @@ module tb_sched #(
     cfg.retired = retired_i;
     cfg.cl      = 8'd36;
     cfg.cwl     = 8'd34;
+    cfg.power.pd_en       = pd_en_i;
+    cfg.power.pd_idle     = pd_idle_i;
+    cfg.power.sr_en       = sr_en_i;
+    cfg.power.sr_idle     = sr_idle_i;
+    cfg.power.t_pd        = t_pd_i;
+    cfg.power.zq_en       = zq_en_i;
+    cfg.power.zq_interval = zq_interval_i;
+    cfg.power.t_zqcal     = t_zqcal_i;
+    cfg.power.t_zqlat     = t_zqlat_i;
     for (int sc = 0; sc < NUM_SC; sc++) begin
       cfg.sc[sc].page_policy  = page_policy_e'(page_policy_i);
       cfg.sc[sc].page_idle    = page_idle_i;
