@@ -598,6 +598,19 @@ the five bypass rules, an ungranted rank command, a granted command that
 differs from the offer and a command code outside ``cmd_e``. Of the bank-state
 rules only a RD to a closed bank is tried.
 
+``test_maint_delay.py`` runs the same bench with ``lmb_timing`` alone, because
+the Python timing model gives no power-down permission. Its test
+``delay_under_traffic`` (open page, ``REF_TREFI`` 1200, ``POSTPONE`` 1,
+power-down after 16 idle cycles, ZQ calibration every 1,024 cycles, host
+reads and writes to changing ranks, two ranks retired and returned, and the
+refresh mode changed to 2x with same-bank refresh at ``REF_TREFI`` 2400 and
+back) times every
+maintenance command from the first memory cycle in which the DDR5 checker of
+``dv/common`` allows it after its offer has shown. The checker also checks
+every command. The node ``test_maint_delay[alone]`` holds the offers that
+showed alone to the bound of `Maintenance commands`_, and
+``test_maint_delay[all]`` holds every offer to it.
+
 Results
 -------
 
@@ -667,6 +680,69 @@ Behind 256-byte row hits, a rank held for REFab got it at most 15 cycles
 later, and a bank index held for REFsb at most 13 cycles later. In the
 eight-bank-group streams of ``test_chain_streams``, the 256-byte row-hit reads
 filled 99.8% of the data bus and the 256-byte writes of the drain 91.4%.
+
+``test_maint_delay`` runs in ``make test``, and the figures below are from a
+run of its two nodes alone. 571 of the 639 maintenance commands had their
+offer shown alone. Of those, 524 were on ``cmd_o`` one memory cycle
+after the first cycle the DDR5 checker allowed them, 34 PREsb and REFsb two
+cycles after it, behind a command of their rank to another bank index, and
+the 13 PDX and SRX in that cycle. The other 68 had the other rank's offer
+shown in their place for a while, and three of them issued three to five
+cycles after their first allowed cycle, so ``test_maint_delay[all]`` fails and
+is kept as an expected failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 32 40
+
+   * - Command
+     - Issued
+     - Offer alone, cycles (count)
+     - Behind the other rank's offer, cycles (count)
+   * - PREab
+     - 123
+     - 1 (110)
+     - 1 (11), 3 (1), 4 (1)
+   * - REFab
+     - 103
+     - 1 (93)
+     - 1 (10)
+   * - PREsb
+     - 141
+     - 1 (116), 2 (21)
+     - 1 (3), 2 (1)
+   * - REFsb
+     - 160
+     - 1 (141), 2 (13)
+     - 1 (3), 2 (2), 5 (1)
+   * - MRW
+     - 8
+     - 1 (4)
+     - 1 (4)
+   * - ZQCal Start
+     - 39
+     - 1 (22)
+     - 1 (17)
+   * - ZQCal Latch
+     - 39
+     - 1 (32)
+     - 1 (7)
+   * - PDE
+     - 11
+     - 1 (5)
+     - 1 (6)
+   * - PDX
+     - 11
+     - 0 (11)
+     - none
+   * - SRE
+     - 2
+     - 1 (1)
+     - 1 (1)
+   * - SRX
+     - 2
+     - 0 (2)
+     - none
 
 These runs use the reset timing set, write slots that are ready as soon as
 they are queued, and no same-block hazards, so they measure the scheduler
