@@ -105,8 +105,8 @@ async def ecc_counts_paced(dut):
         f"{ledger.poisoned} poisoned responses to {PACED_READS + AFTER_CLEAR_READS} reads"
 
 
-@cocotb.test()
-async def ecc_counts_flood(dut):
+async def flood(dut):
+    """Reads of spoiled blocks at up to FLOOD_OUTSTANDING in flight, with every response and the log checked."""
     tb = counts_testbench(dut)
     await tb.bring_up()
     ledger = tb.attach_ledger()
@@ -136,11 +136,23 @@ async def ecc_counts_flood(dut):
     report(f"ECC_COUNTS_FLOOD reads={FLOOD_READS} memory_cycles={flood_cycles} ce={ce} expected_ce={want_ce} "
            f"ue={ue} expected_ue={want_ue} log={'as the model' if problem is None else 'wrong'}")
     assert problem is None, problem
+    return ce, ue, want_ce, want_ue
+
+
+# Responses and log under the flood, apart from the counts, so that the expected failure below hides neither
+@cocotb.test()
+async def ecc_flood_responses(dut):
+    await flood(dut)
+
+
+@cocotb.test()
+async def ecc_counts_flood(dut):
+    ce, ue, want_ce, want_ue = await flood(dut)
     assert (ce, ue) == (want_ce, want_ue), \
         f"ERR_ECC_CE {ce} and ERR_ECC_UE {ue}, one per corrected beat and poisoned sector gives {want_ce} and {want_ue}"
 
 
-TESTS = ("ecc_counts_paced", "ecc_counts_flood")
+TESTS = ("ecc_counts_paced", "ecc_flood_responses", "ecc_counts_flood")
 
 # tests that fail on the block as it is, with the reason seen
 FAILING = {
