@@ -1008,16 +1008,19 @@ are in ``dv/tests/cases/maint_seeds.txt``.
        any value must then clear both counters, and four more reads must
        count 32 in each.
      -
-   * - ``test_ecc_counts::ecc_counts_flood``
+   * - ``test_ecc_counts::ecc_flood_responses``
      - All 256 blocks of 256 bytes get seven corrected data beats and one
        uncorrectable beat in every sector, and 512 reads of them are kept in
        flight, up to 112 at a time, so that events arrive many times faster
        than they leave. Every response is checked with the model, all 512
        must be poisoned, and ``LOG_ECC_ADDR`` must name the model's last
-       burst. The counters must reach 28,672 and 4,096, one per corrected
-       beat and per poisoned sector as the interface specification counts.
-       This fails and is kept as an expected failure (README.md, Known
-       issues).
+       burst.
+     -
+   * - ``test_ecc_counts::ecc_counts_flood``
+     - The same flood with the same checks, and then the counters must reach
+       28,672 and 4,096, one per corrected beat and per poisoned sector as
+       the interface specification counts. This fails and is kept as an
+       expected failure (README, Known issues).
      -
 
 The maintenance tests depend on these decisions.
