@@ -5,7 +5,12 @@ SHELL := /bin/bash
 LMB_ROOT := $(CURDIR)
 export LMB_ROOT
 
+# Everything a check writes goes under BUILD, which may be set on the command line
+# (make test BUILD=/work/build_a). The runner and the scripts find it as LMB_BUILD.
 BUILD := $(LMB_ROOT)/build
+override BUILD := $(abspath $(BUILD))
+export LMB_BUILD := $(BUILD)
+export PYTHONPYCACHEPREFIX ?= $(BUILD)/pycache
 WORK := $(BUILD)/infra
 
 PYTHON ?= python3
@@ -42,8 +47,27 @@ save_times = times > $(1)
 cpu_of = $$(tail -1 $(1) | \
   awk '{ total = 0; for (i = 1; i <= 2; i++) { split($$i, part, "m"); total += part[1] * 60 + part[2] } printf "%.0f", total }')
 
+# Run lock of the build folder
+# make test, regress, figures, coverage, ci and clean hold RUN_LOCK for their whole run, so
+# that a second run on the same BUILD fails at once instead of mixing its models, logs and
+# coverage data with the first one's. The lock is taken with flock on file descriptor 9,
+# which the commands of the recipe inherit, so it lasts until the last of them has ended.
+# A make run inside a locked one (make test under make ci) finds the lock on its own
+# descriptor 9 and goes on.
+RUN_LOCK = $(BUILD)/run.lock
+define take_run_lock
+mkdir -p $(BUILD); \
+if [ "$$(readlink /proc/$$$$/fd/9 2>/dev/null)" = "$$(readlink -f $(RUN_LOCK))" ] && flock -n 9; then :; else \
+  exec 9>>$(RUN_LOCK); \
+  flock -n 9 || { echo "$@: FAILED, another run holds $(RUN_LOCK) (last taken by" \
+    "$$(cat $(RUN_LOCK) 2>/dev/null || echo 'an unknown run')). Two runs on one BUILD would share its" \
+    "models, logs and coverage data, so this one needs a BUILD folder of its own."; exit 1; }; \
+  echo "make $@, process $$$$, since $$(date -u '+%Y-%m-%d %H:%M:%S UTC')" > $(RUN_LOCK); \
+fi;
+endef
+
 ci:
-	@rm -rf $(LOGS); mkdir -p $(CI_LOGS); status=0; failed=; pids=; start=$$(date +%s); \
+	@$(take_run_lock) rm -rf $(LOGS); mkdir -p $(CI_LOGS); status=0; failed=; pids=; start=$$(date +%s); \
 	for target in $(CI_BESIDE); do \
 	  { begun=$$(date +%s); $(if $(filter 1,$(COVERAGE)),LMB_COVERAGE=1) \
 	    $(MAKE) --no-print-directory -k $$target MUTANT_BASELINE=$(RESULTS); rc=$$?; $(call save_times,$(CI_LOGS)/$$target.times); \
@@ -81,11 +105,11 @@ lint-%: rtl/%.f rtl/lint_waivers.vlt
 # make test first builds every testbench model, one test per model, BUILD_WORKERS at
 # once with BUILD_JOBS compilers each, and then runs every test on the finished models,
 # longest first (dv/common/lmb_run_times.py), one per core. Each test's simulator output
-# is kept in build/logs, and each outcome with its run and CPU seconds in
-# build/logs/results. Pytest exits with 5 when it collected no test, which fails here like
-# any other error. make test runs the seeds of CI and make regress every seed
+# is kept in $(BUILD)/logs, and each outcome with its run and CPU seconds in
+# $(BUILD)/logs/results. Pytest exits with 5 when it collected no test, which fails here
+# like any other error. make test runs the seeds of CI and make regress every seed
 # (LMB_REGRESS), both on models built with line and branch coverage unless COVERAGE=0, one
-# data file per simulation in build/coverage/data.
+# data file per simulation in $(BUILD)/coverage/data.
 LOGS := $(BUILD)/logs
 RESULTS := $(LOGS)/results
 COVERAGE_DIR := $(BUILD)/coverage
@@ -102,7 +126,7 @@ export LMB_TOP_BUILD_JOBS ?= $(NPROC)
 SUITE_ENV = $(if $(filter 1,$(COVERAGE)),LMB_COVERAGE=1 LMB_COVERAGE_DATA=$(COVERAGE_DIR)/data)
 
 define run_suite
-	@rm -rf $(LOGS) $(COVERAGE_DIR)/data; mkdir -p $(RESULTS); status=0; start=$$(date +%s); \
+	@$(take_run_lock) rm -rf $(LOGS) $(COVERAGE_DIR)/data; mkdir -p $(RESULTS); status=0; start=$$(date +%s); \
 	$(SUITE_ENV) $(1) LMB_BUILD_ONLY=1 LMB_BUILD_JOBS=$(BUILD_JOBS) $(PYTHON) -m pytest dv/unit dv/top \
 	  -n $(BUILD_WORKERS) --dist load --maxschedchunk 1 -p no:cacheprovider -q -rfE \
 	  > $(LOGS)/build_pass.log 2>&1 || { \
@@ -131,11 +155,12 @@ regress:
 	$(call run_suite,LMB_REGRESS=1)
 
 figures:
-	$(PYTHON) scripts/figures.py
+	@$(take_run_lock) $(PYTHON) scripts/figures.py --logs $(LOGS) --output $(BUILD)/figures.txt
 
 # make coverage merges and checks the data of the last make test or make regress
 coverage:
-	$(PYTHON) scripts/coverage.py --data $(COVERAGE_DIR)/data --results $(RESULTS) --output $(COVERAGE_DIR)
+	@$(take_run_lock) $(PYTHON) scripts/coverage.py --data $(COVERAGE_DIR)/data --results $(RESULTS) \
+	  --output $(COVERAGE_DIR)
 
 elab:
 	@mkdir -p $(WORK)
@@ -181,7 +206,7 @@ format-check:
 	$(VERIBLE_FORMAT) --verify --inplace $(SV_FILES)
 
 clean:
-	rm -rf $(BUILD)
+	@$(take_run_lock) rm -rf $(BUILD)
 	find . -name __pycache__ -type d -prune -exec rm -rf {} +
 
 # Synthesis, static timing and layout with the OpenROAD flow scripts. Each

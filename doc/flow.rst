@@ -4,7 +4,9 @@ Build and check flow
 Every check runs from the repository root through make. The Makefile sets
 ``LMB_ROOT`` to the repository root and exports it, because the file lists in
 ``rtl/`` name their sources as ``${LMB_ROOT}/...``. Everything that a target
-builds goes under ``build/``, and ``make clean`` removes it.
+writes goes under the build folder, ``build/`` unless ``BUILD`` names another
+one, and ``make clean`` removes it (Build folder). The paths below are those
+of the default folder.
 
 Continuous integration calls ``.ci/run``. It installs any missing apt package
 that the checks use (ccache among them), makes sure that Verilator 5 and Yosys
@@ -129,8 +131,9 @@ tests are ``dv/top/test_*.py``. Each file holds the cocotb tests and one plain
 pytest function ``test_<name>()`` that calls ``lmb_runner.run_sim``, which
 builds the testbench with Verilator, runs it and asserts that every cocotb
 test passed. Pytest collects only these functions, because the cocotb tests
-run inside the simulator (``dv/conftest.py`` keeps pytest off them). Builds go
-to ``build/<name>``, or under ``$LMB_BUILD`` if it is set.
+run inside the simulator (``dv/conftest.py`` keeps pytest off them). A model
+is built in ``<name>`` under ``$LMB_BUILD``, which make sets from ``BUILD``,
+and under ``build/`` when it is not set.
 
 A test that is known to fail stays in the suite with
 ``pytest.mark.xfail(reason=..., strict=True)``, and the README lists it among
@@ -245,6 +248,33 @@ planted-fault runs do, takes the place of the bound, and ``run_sim`` names it
 when it stops a simulation. A simulation outside pytest, such as that of ``make
 gls``, has no CPU bound from ``run_sim``.
 
+Build folder
+~~~~~~~~~~~~
+
+The Makefile turns ``BUILD`` into an absolute path and exports it as
+``LMB_BUILD``, which ``lmb_runner``, the planted-fault tool and the figure and
+coverage scripts read. A test run writes only there: the models and their
+results files, the compiler cache, the logs and outcome files, the coverage
+data and reports, the figures, the planted-fault copies and proofs, the logs
+of ``make ci``, and the Python byte code, which ``PYTHONPYCACHEPREFIX`` sends
+to ``$(BUILD)/pycache``. Two runs in one tree with different folders, for
+example ``make test BUILD=/work/build_a`` and ``make test
+BUILD=/work/build_b``, thus share no file. Each folder has a compiler cache of
+its own, so the first run on a new folder builds every model from scratch.
+
+``make test``, ``make regress``, ``make figures``, ``make coverage``, ``make
+ci`` and ``make clean`` hold the run lock ``$(BUILD)/run.lock`` for their
+whole run. A second of them on the same folder fails at once, before it
+removes or writes anything, with a message that names the lock and the run
+that last took it. The lock is taken with ``flock`` on file descriptor 9 of
+the recipe's shell, which the pytest runs, scripts and make runs that the
+recipe starts inherit, so it is held until they have ended, even if the make
+above them was stopped first. A make run inside a locked one, such as ``make
+test`` under ``make ci``, finds the lock on its own descriptor 9 and goes on.
+The
+planted-fault tool has a lock of its own in the same folder (Mutants), because
+``make ci`` runs it beside ``make test``.
+
 Build time
 ~~~~~~~~~~
 
@@ -268,7 +298,7 @@ the simulations. We keep the builds short in these ways.
   thousands of lines for the clocked logic of a large model, each of which
   takes gcc minutes at ``-O2``. The split shortens the lmb_top build
   considerably and does not change the run time measurably.
-* Every build goes through ccache, with the cache in ``build/ccache``. The
+* Every build goes through ccache, with the cache in ``$(BUILD)/ccache``. The
   Verilator run-time library is compiled once per run instead of once per
   testbench. ``run_sim`` runs Verilator in the build folder and gives it every
   source and include folder relative to that folder, so the C++ of a model
@@ -454,14 +484,19 @@ the unit's own file list (or, for a unit without one, every list that holds
 the file) to see that the copy still builds, the test's model is built on its
 own, and the test runs with ``--runxfail``.
 
-The copies and the proofs have fixed folders, ``build/mutants/slot<n>`` and
-``build/eqy/<row>``, so two runs in one tree would overwrite each other's
-copies. ``scripts/mutants.py run`` therefore holds an exclusive lock on
-``build/mutants.lock`` for the whole run, and a second run in the same tree,
-such as ``make mutants`` beside ``make ci``, fails at once with a message
-that names the process holding it. These folders are always under the
-tree's own ``build/``, whatever ``BUILD`` is set to, and runs in two trees
-never meet.
+The copies and the proofs have fixed folders, ``$(BUILD)/mutants/slot<n>``
+and ``$(BUILD)/eqy/<row>``, so two runs on one build folder would overwrite
+each other's copies. ``scripts/mutants.py run`` therefore holds an exclusive
+lock on ``$(BUILD)/mutants.lock`` for the whole run, and a second run on the
+same folder, such as ``make mutants`` beside ``make ci``, fails at once with a
+message that names the process holding it. A copy leaves out the build folder
+and any folder at the top of the tree that holds a run lock. In its slot the
+copy and its own build folder stand to each other as the tree and ``BUILD``
+do. With the default folder the copy is the slot and its build folder is
+``slot<n>/build``, and with ``BUILD=/work/build_a`` for the tree
+``/work/wt/tree`` they are ``slot<n>/wt/tree`` and ``slot<n>/build_a``. Verilator
+thus gets the same relative paths in a copy as in ``make test``, and ccache
+serves the copy the objects of ``make test``.
 
 A hung or slowed simulation is ended by the testbench, through its own
 watchdog or the simulated-time bound of every unit test, so the result of a

@@ -2,6 +2,7 @@
 """Merge the coverage data of make test or make regress and report it per unit against the targets."""
 
 import argparse
+import os
 import re
 import subprocess
 import sys
@@ -9,6 +10,7 @@ import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
+BUILD = Path(os.path.abspath(os.environ.get("LMB_BUILD", ROOT / "build")))
 TARGET = 90.0
 KINDS = ("line", "branch")
 # Cover properties of the RTL (LMB_COVER) come as user points
@@ -218,11 +220,11 @@ def check_evidence(words, points, passed, seen):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--data", type=Path, default=ROOT / "build" / "coverage" / "data")
-    parser.add_argument("--results", type=Path, default=ROOT / "build" / "logs" / "results",
+    parser.add_argument("--data", type=Path, default=BUILD / "coverage" / "data")
+    parser.add_argument("--results", type=Path, default=BUILD / "logs" / "results",
                         help="outcome folder of make test or make regress")
     parser.add_argument("--junit", type=Path, help="pytest JUnit file to read instead of --results")
-    parser.add_argument("--output", type=Path, default=ROOT / "build" / "coverage")
+    parser.add_argument("--output", type=Path, default=BUILD / "coverage")
     parser.add_argument("--exclusions", type=Path, default=ROOT / "dv" / "coverage" / "exclusions.txt")
     parser.add_argument("--shortfalls", type=Path, default=ROOT / "dv" / "coverage" / "shortfalls.txt")
     parser.add_argument("--cover-points", type=Path, default=ROOT / "dv" / "coverage" / "cover_points.txt")

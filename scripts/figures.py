@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
-"""Collect the FIGURE lines of the test logs under build/logs into build/figures.txt."""
+"""Collect the FIGURE lines of the test logs of make test into figures.txt of its build folder."""
 
 import argparse
+import os
 import re
 import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
+BUILD = Path(os.path.abspath(os.environ.get("LMB_BUILD", ROOT / "build")))
 
 # Figures a full make test must leave, with the test that prints each
 EXPECTED = {
@@ -38,8 +40,8 @@ def verdict(value, op, limit):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--logs", type=Path, default=ROOT / "build" / "logs")
-    parser.add_argument("--output", type=Path, default=ROOT / "build" / "figures.txt")
+    parser.add_argument("--logs", type=Path, default=BUILD / "logs")
+    parser.add_argument("--output", type=Path, default=BUILD / "figures.txt")
     args = parser.parse_args()
 
     rows, errors = [], []

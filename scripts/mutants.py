@@ -26,7 +26,7 @@ from typing import NamedTuple, Optional
 ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 EQY = ROOT / "formal" / "eqy"
-BUILD = ROOT / "build"
+BUILD = Path(os.path.abspath(os.environ.get("LMB_BUILD", ROOT / "build")))
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "proof", "status", "waiver"]
 MAX_WAIVED = 2
 NEAR = 200
@@ -44,6 +44,9 @@ BUILD_WALL = 14400
 CPU_STOP = re.compile(r"CpuBoundExceeded: .*stopped at its CPU bound|(return code:|Simulation failed:) -24\b")
 LONG = 300
 COPY_IGNORE = shutil.ignore_patterns(".git", "build", "sim_build", "__pycache__", ".venv")
+# Locks that mark a build folder in use: that of make test and the other targets of the
+# Makefile (RUN_LOCK), and that of this tool
+LOCKS = ("run.lock", "mutants.lock")
 
 # Expected CPU seconds of a test, from the table that orders make test. It is loaded from its
 # file, because eqy runs this script with a Python that has no pytest.
@@ -347,8 +350,9 @@ def test_env(tree, build_only=False):
     make ci it is built with the flags of make test and the compiler cache holds most of its
     objects, and its data stays in the copy. The runner's own CPU bound is off, so that the
     row's CPU limit, which every process of the run inherits, alone decides a timeout."""
-    env = dict(os.environ, LMB_ROOT=str(tree), LMB_BUILD=str(tree / "build"), COCOTB_MAX_FAILURES="1",
-               LMB_COVERAGE_DATA=str(tree / "build" / "coverage" / "data"), LMB_CPU_FACTOR="0")
+    build = copy_build(tree)
+    env = dict(os.environ, LMB_ROOT=str(tree), LMB_BUILD=str(build), COCOTB_MAX_FAILURES="1",
+               LMB_COVERAGE_DATA=str(build / "coverage" / "data"), LMB_CPU_FACTOR="0")
     env.setdefault("CCACHE_DIR", str(BUILD / "ccache"))
     env.pop("LMB_BUILD_ONLY", None)
     env.pop("LMB_RESULTS", None)
@@ -458,10 +462,35 @@ class Slots:
             self.free.put(slot)
 
 
+def copy_places(slot):
+    """Tree and build folder of a copy in the slot. They stand to each other as ROOT and BUILD
+    do, so that run_sim gives Verilator the same relative paths in the copy as in make test,
+    and ccache serves the objects of make test to the copy. With BUILD inside the tree the
+    copy is the slot itself and its build folder is inside it."""
+    common = Path(os.path.commonpath([ROOT, BUILD]))
+    return slot / ROOT.relative_to(common), slot / BUILD.relative_to(common)
+
+
+def copy_build(tree):
+    return Path(os.path.normpath(tree / os.path.relpath(BUILD, ROOT)))
+
+
+def copy_ignore(folder, names):
+    """What a copy leaves out: the names of COPY_IGNORE, the build folder, and any folder at
+    the top of the tree that holds the lock of another run's build."""
+    ignored = set(COPY_IGNORE(folder, names))
+    for name in names:
+        path = Path(folder) / name
+        if path == BUILD or (Path(folder) == ROOT and any((path / lock).exists() for lock in LOCKS)):
+            ignored.add(name)
+    return ignored
+
+
 def fresh_copy(slot):
     shutil.rmtree(slot, ignore_errors=True)
-    shutil.copytree(ROOT, slot, ignore=COPY_IGNORE, symlinks=True)
-    return slot
+    tree, _ = copy_places(slot)
+    shutil.copytree(ROOT, tree, ignore=copy_ignore, symlinks=True)
+    return tree
 
 
 def stopped(code, tree):
@@ -519,7 +548,7 @@ def run_one(row, slot, limit, keep):
     if keep:
         kept = BUILD / "mutants" / row["id"]
         shutil.rmtree(kept, ignore_errors=True)
-        shutil.copytree(tree, kept, symlinks=True)
+        shutil.copytree(slot, kept, symlinks=True)
         print(f"{row['id']}: copy kept in {kept}")
     return Result(result, number, seconds, reason, cpu)
 
@@ -679,10 +708,10 @@ def accepted(row, outcome):
 
 @contextlib.contextmanager
 def tree_lock():
-    """Hold the run lock of this tree's build folder for the whole run. The copies in
-    build/mutants/slot<n> and the proofs in build/eqy have fixed names, so a second run in
-    the same tree would overwrite the first one's copies. It fails at once instead of
-    waiting, which beside make ci could take hours."""
+    """Hold the planted-fault lock of the build folder for the whole run. The copies in
+    mutants/slot<n> and the proofs in eqy have fixed names there, so a second run on the same
+    build folder would overwrite the first one's copies. It fails at once instead of waiting,
+    which beside make ci could take hours."""
     BUILD.mkdir(parents=True, exist_ok=True)
     path = BUILD / "mutants.lock"
     with open(path, "a+") as lock:
@@ -691,8 +720,8 @@ def tree_lock():
         except BlockingIOError:
             lock.seek(0)
             holder = lock.read().strip() or "another process"
-            sys.exit(f"mutants: FAILED, another planted-fault run ({holder}) holds {path}. Two runs in "
-                     f"one tree would share the copies in {BUILD / 'mutants'} and {BUILD / 'eqy'}.")
+            sys.exit(f"mutants: FAILED, another planted-fault run ({holder}) holds {path}. Two runs on "
+                     f"one build folder would share the copies in {BUILD / 'mutants'} and {BUILD / 'eqy'}.")
         lock.truncate(0)
         lock.write(f"process {os.getpid()}\n")
         lock.flush()

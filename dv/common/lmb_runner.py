@@ -17,7 +17,8 @@ from cocotb_tools.runner import get_results
 from lmb_run_times import longest_seconds
 
 ROOT = Path(__file__).resolve().parents[2]
-BUILD = Path(os.environ.get("LMB_BUILD", ROOT / "build"))
+# make exports LMB_BUILD as its BUILD, and every model, log and data file goes under it
+BUILD = Path(os.path.abspath(os.environ.get("LMB_BUILD", ROOT / "build")))
 
 # Verilator writes functions of up to about 40,000 lines for the clocked logic of a large
 # model when only its ports are public, and gcc takes minutes on each of them at -O2.

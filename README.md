@@ -162,8 +162,14 @@ the wall and CPU seconds of every check and of the whole run.
 Each simulation of a test is held to a CPU bound taken from the run-time
 table `dv/common/lmb_run_times.py`, far above what the test needs, and a
 simulation stopped there fails its test with a message that names the bound
-(doc/flow.rst, Bounds of a test). A planted-fault run holds a lock in
-`build/`, so a second one in the same tree fails at once.
+(doc/flow.rst, Bounds of a test).
+
+Everything a run writes goes under its build folder, `build/` unless `BUILD`
+names another (`make test BUILD=/work/build_a`), so two runs with different
+folders in one tree share no file. `make test`, `make regress`, `make
+figures`, `make coverage`, `make ci` and `make clean` hold a lock in that
+folder, and a second run on the same folder fails at once. A planted-fault run
+holds a lock of its own there (doc/flow.rst, Build folder).
 
 ### CI time
 
@@ -258,7 +264,7 @@ built or a weakness that was found, with its reason.
 | PHY read delay bound checked in the unit only | The interface specification bounds the time from a RD on CA to its last beat on `phy_rd_data_i` at 2 x 64 - 3 = 125 memory cycles, a PHY delay of at most 93 at CL 120 (doc/interface.rst, Timing of the PHY ports). The read capture's unit tests hold each RD queue at its depth, with every last beat 2 x depth - 1 cycles after its RD at the unit's ports, and stop on `a_rd_room` one cycle past it, at both sizes (`test_rdret_at_depth`, `test_rdret_layout_at_depth`). The top-level testbench returns read beats after a fixed PHY delay of two memory cycles, so the two cycles that the PHY interface adds, and the bound at the PHY ports, are not exercised by any top-level test. |
 | Read decoder lane counts | The read decoder of `lmb_pktdec` accepts 2 to 7 read lanes, and `make test` runs 4 (shipped) and 2 (layout build) only. Three, five, six and seven lanes passed the unit tests once, outside the suite. The eqy proof that the changed decoder is equivalent at four lanes to the one before it was run once and is not kept in the repository. |
 | Read return layout node leaves out the link rate | `test_rdret_layout` runs every read return case but `link_throughput`, because one sub-channel cannot fill the link. The rdret nodes run explicit case lists, so a new case must be added to them to run. |
-| Two test runs in one tree share their build | Only the planted-fault tool takes a lock. Two `make test` or `make ci` runs in one tree share `build/logs`, the models and the coverage data, and `make test BUILD=<folder>` still builds the models in `build/`. |
+| A new build folder starts with an empty compiler cache | Each `BUILD` folder holds its own ccache, so the first run on a new folder builds every model from scratch, like a clean clone. Two folders can share one cache by setting `CCACHE_DIR`, which ccache allows between runs. |
 | Reduced layouts miss full-size fan-out | At layout size a limit bit of `lmb_timing` drives 16 bank trackers instead of 64, so a reduced layout does not show every full-size path. |
 | Gate-level test not run on lmb_top, X check at reduced size only | `make xcheck` passes on the reduced lmb_top netlist of `make synth-gate` (874,075 cells from the sources of this version, 8 slots, 16 read tags and 8 initialization entries, ports and address map unchanged). 155 control output bits are X before reset and all are known after it. The compile took 81 s at a peak of 10.6 GB with `GATE_MEMORY_GB=16`, and the run 175 s at 3.9 GB. `make xcheck-selftest` passes, so on a copy of that netlist whose `dram_reset_n_o` flop has no reset `make xcheck` fails and names that output. `make gls` has not run on any lmb_top netlist, and `make xcheck` has not run on the full-size netlist (1,575,633 cells). From the cost per cell, Icarus needs about 19 GB to compile the full netlist and Verilator about 24 GB for the reduced one, which the 24 GB machine cannot give beside its other jobs. A netlist that fits `make gls` needs one sub-channel or fewer bank groups as well, which the testbench would have to follow. On the lmb_refresh unit netlist `make gls` passes five unit tests and fails them with one flop input tied, and `make gate-rtl` passes `random_data` on the RTL at the reduced sizes. Both targets take the netlist of `make synth` unless `NETLIST` names the reduced one. |
 | Gate-level checks are functional only | Both simulators ignore the delays of the ASAP7 cell models, and an X reported by `make xcheck` must be traced to its flop, because a gate passes an X that its other inputs would mask. `make xcheck` samples the outputs from 16 memory cycles after reset, so a flop without reset that is loaded with known values before then is not found. In `make xcheck-selftest` the X on `dram_reset_n_o` lasted only three checked cycles. |
