@@ -208,39 +208,75 @@ run by hand with its node id and ``LMB_REGRESS=1``, for example::
 Bounds of a test
 ~~~~~~~~~~~~~~~~
 
-Every cocotb test of a unit testbench has a bound in simulated time, which
-``dv/common/lmb_budget.py`` lists per test module (and for a few long tests on
-their own) and sets as the test's cocotb timeout (a shorter timeout of the
-test's own stays). A bound is about three times the simulated time of the
-longest test it covers, for example 120 us for the scheduler tests, whose
-bandwidth tests take 37 us. A design that hangs or
-slows down so far that a test runs past its bound fails that test with
-``SimTimeoutError``. The bound is a cycle count and so does not depend on how
-fast or busy the machine is. ``run_sim`` loads that module ahead of the test
-module, so that the bounds are set before cocotb collects the tests.
+Every cocotb test has a bound in simulated time, which
+``dv/common/lmb_budget.py`` sets as the test's cocotb timeout (a shorter
+timeout of the test's own stays). ``run_sim`` loads that module ahead of the
+test module, so that the bounds are set before cocotb collects the tests. A
+bound is a cycle count and so does not depend on how fast or busy the
+machine is.
+
+A unit test takes its bound from ``BOUNDS_US`` in that module, which lists
+the test modules (and a few long tests on their own). A bound there is about
+three times the simulated time of the longest test it covers, for example
+120 us for the scheduler tests, whose bandwidth tests take 37 us.
+
+A top-level test, one on lmb_top, may run twice its own simulated time and
+at least 20 us. The simulated time of every cocotb test of ``dv/top``, the
+longest of its CI seeds, is in ``dv/common/lmb_sim_times.py``. A test without
+a row there takes the longest row of its file, and a file without rows the
+longest row of all. The table was measured on the design as it is, and
+``scripts/sim_times.py`` prints it again from the results files that the
+runs leave in ``$(BUILD)/top_lmb``, so a test whose simulated time changes for
+good gets its row measured again. Two seeds of one test differed by up to
+10% in the run the table comes from (``test_stress`` 42.5 and 46.2 us,
+``random_data_backpressure`` 14.6 and 16.0 us), and in a run of every
+regression seed, which have no rows of their own, none took more than 1.13
+times the row of its test (``test_stress`` seed 203, 51.9 us), well inside
+the factor of two. The longest test, ``test_scrub`` scrub_pending_write, runs 183 us in 253
+CPU s (its row in the run-time table), so a hang there fails after about 500
+CPU s instead of the 1,265 s of its CPU bound. Most top-level tests run under
+35 us and fail a hang far sooner.
+
+When a test reaches its bound, cocotb ends it with ``SimTimeoutError``.
+``run_sim`` reads the results file, and a test that failed after running as
+long as its bound is a stop, because the bound ends a test at that time
+while a shorter timeout of its own ends it sooner. The pytest test then fails
+with ``SimBoundExceeded``, whose message names the cocotb test, the bound and
+what it was derived from. Any other failure, at the test's own timeout too,
+fails the test as before.
 
 Every simulation that ``run_sim`` starts for a pytest test, of a unit or of
-the top level, is also held to a bound in CPU time. It stops a hung
-top-level test whose own cycle watchdog does not fire, and any simulation
-that runs away. The bound is five times the longest CPU seconds that
-``dv/common/lmb_run_times.py`` gives for any test of the same file, and at
-least 300 s. A test without a row of its own, such as a regression seed,
-thus gets the bound of the longest test of its file, and a file without rows
-gets 300 s. The CPU time of a run grows far less than its wall time on a
-loaded or two-core machine, and the factor leaves room for that, so only a
-simulation that would not end reaches the bound. ``run_sim`` sets it as the
-``RLIMIT_CPU`` of the simulator process, which gets ``SIGXCPU`` at the bound
-and ``SIGKILL`` ten seconds later. A simulator stopped this way fails its
-test with ``CpuBoundExceeded``, whose message gives the bound and what it
-was derived from, and ``dv/conftest.py`` fails such a test even where it is
-marked as an expected failure. The model build has no such bound.
+the top level, is also held to a bound in CPU time. It stops any simulation
+that runs away without its simulated time moving on. The bound is five times
+the longest CPU seconds that ``dv/common/lmb_run_times.py`` gives for any
+test of the same file, and at least 300 s. A test without a row of its own,
+such as a regression seed, thus gets the bound of the longest test of its
+file, and a file without rows gets 300 s. The CPU time of a run grows far
+less than its wall time on a loaded or two-core machine, and the factor
+leaves room for that, so only a simulation that would not end reaches the
+bound. ``run_sim`` sets it as the ``RLIMIT_CPU`` of the simulator process,
+which gets ``SIGXCPU`` at the bound and ``SIGKILL`` ten seconds later. A
+simulator stopped this way fails its test with ``CpuBoundExceeded``, whose
+message gives the bound and what it was derived from. The model build has no
+such bound.
+
+A stop at either bound proves nothing about the design, so
+``dv/conftest.py`` fails the test even where it is marked as an expected
+failure. The tests in ``dv/common`` check both bounds on their own. For the
+simulated time, ``test_lmb_budget.py`` runs a small counter
+(``lmb_bound_probe``) with a test that hangs, one that fails and one that
+reaches its own shorter timeout, and requires a stop for the first only.
 
 ================== ======= ==================================================
 Variable           Default Effect
 ================== ======= ==================================================
+``LMB_SIM_FACTOR`` 2       multiple of a top-level test's simulated time, and
+                           0 turns the top-level bound off
+``LMB_SIM_FLOOR``  20      least microseconds of a top-level bound
 ``LMB_CPU_FACTOR`` 5       multiple of the longest CPU seconds of the file,
-                           and 0 turns the bound off (a run with waveforms)
-``LMB_CPU_FLOOR``  300     least CPU seconds of the bound
+                           and 0 turns the CPU bound off (a run with
+                           waveforms)
+``LMB_CPU_FLOOR``  300     least CPU seconds of the CPU bound
 ================== ======= ==================================================
 
 A lower CPU limit that the caller has set on pytest itself, as the
@@ -271,9 +307,8 @@ the recipe's shell, which the pytest runs, scripts and make runs that the
 recipe starts inherit, so it is held until they have ended, even if the make
 above them was stopped first. A make run inside a locked one, such as ``make
 test`` under ``make ci``, finds the lock on its own descriptor 9 and goes on.
-The
-planted-fault tool has a lock of its own in the same folder (Mutants), because
-``make ci`` runs it beside ``make test``.
+The planted-fault tool has a lock of its own in the same folder (Mutants),
+because ``make ci`` runs it beside ``make test``.
 
 Build time
 ~~~~~~~~~~
@@ -499,7 +534,7 @@ thus gets the same relative paths in a copy as in ``make test``, and ccache
 serves the copy the objects of ``make test``.
 
 A hung or slowed simulation is ended by the testbench, through its own
-watchdog or the simulated-time bound of every unit test, so the result of a
+watchdog or the simulated-time bound of every test, so the result of a
 row never depends on the speed of the machine. A CPU-time limit backs this
 up. Each process of a run may take ten times the test's CPU seconds on the
 unchanged tree (``--timeout-factor``), and at least 600 CPU seconds

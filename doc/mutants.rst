@@ -17,8 +17,9 @@ Judging a row
 
 A row is killed only when its own test fails on the faulty copy. The test
 can fail through a check of the testbench, an assertion of the RTL, the
-testbench's cycle watchdog, or the bound in simulated time that every unit
-test has (``dv/common/lmb_budget.py``, about three times its longest case).
+testbench's cycle watchdog, or the bound in simulated time that every test
+has (``dv/common/lmb_budget.py``, about three times the longest case of a
+unit test module, and twice the measured time of a top-level test).
 A build error or a time-out is never a kill. Each process of a run may take
 ten times the test's CPU seconds on the unchanged tree, and at least ten
 minutes of CPU time, so a slow machine cannot stop a run that would finish.

@@ -139,6 +139,10 @@ def pytest_runtest_call(item):
     item.lmb_cpu = cpu_seconds() - start
 
 
+# Exceptions of lmb_runner for a run that a bound ended
+STOPS = ("CpuBoundExceeded", "SimBoundExceeded")
+
+
 # Outermost, so that it sees the report after the xfail plugin has made it
 @pytest.hookimpl(hookwrapper=True, tryfirst=True)
 def pytest_runtest_makereport(item, call):
@@ -147,9 +151,9 @@ def pytest_runtest_makereport(item, call):
     if call.when == "call":
         report.lmb_cpu = getattr(item, "lmb_cpu", 0.0)
 
-    # A simulation stopped at its CPU bound (lmb_runner) proves nothing about the design, so
-    # it fails an expected failure too
-    stopped = call.excinfo is not None and call.excinfo.typename == "CpuBoundExceeded"
+    # A simulation stopped at its CPU bound or a cocotb test at its simulated-time bound
+    # (lmb_runner) proves nothing about the design, so it fails an expected failure too
+    stopped = call.excinfo is not None and call.excinfo.typename in STOPS
     if stopped and hasattr(report, "wasxfail"):
         del report.wasxfail
         report.outcome = "failed"

@@ -11,9 +11,11 @@ import subprocess
 import sys
 import time
 from pathlib import Path
+from xml.etree import ElementTree
 
 from cocotb_tools import runner as cocotb_runner
 from cocotb_tools.runner import get_results
+from lmb_budget import bound as sim_bound
 from lmb_run_times import longest_seconds
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -74,6 +76,33 @@ CPU_GRACE = 10
 class CpuBoundExceeded(RuntimeError):
     """A simulation reached its CPU bound. dv/conftest.py fails the test even where it is an
     expected failure."""
+
+
+class SimBoundExceeded(RuntimeError):
+    """A cocotb test ran to its simulated-time bound (lmb_budget). dv/conftest.py fails the test
+    even where it is an expected failure."""
+
+
+def bound_stops(results, toplevel):
+    """The cocotb tests of a results file that failed at their simulated-time bound, each as
+    a line that names the bound. A failed test that ran as long as its bound was stopped there,
+    because the bound ends it at that time, while a shorter timeout of its own ends it sooner."""
+    stops = []
+    try:
+        cases = list(ElementTree.parse(results).getroot().iter("testcase"))
+    except (OSError, ElementTree.ParseError):
+        return stops
+    for case in cases:
+        if case.find("failure") is None and case.find("error") is None:
+            continue
+        fullname = f"{case.get('classname')}.{case.get('name')}"
+        bound = sim_bound(fullname, toplevel)
+        values = {item.get("name"): item.get("value") for item in case.iter("property")}
+        ran = float(values.get("sim_time_duration") or 0.0)
+        if bound is not None and ran >= bound.ns - 1.0:
+            stops.append(f"{fullname} was stopped at its simulated-time bound of {bound} after "
+                         f"{ran / 1000:g} us")
+    return stops
 
 
 class CpuBound:
@@ -301,20 +330,30 @@ def run_sim(name, toplevel, test_module, test_dir, sources=(), filelists=(),
         data = COVERAGE_DATA / f"{node_name() or 'run'}_{name.replace('/', '.')}_{tag[:60]}_{os.getpid()}.dat"
         plusargs.append(f"+verilator+coverage+file+{data}")
     runner.cpu_bound = cpu_bound()
+    results_file = build_dir / f"results_{tag}_{os.getpid()}.xml"
     try:
         # lmb_budget goes first, so that it bounds the tests before cocotb collects them
         results = runner.test(test_module=["lmb_budget", test_module], hdl_toplevel=toplevel,
                               hdl_toplevel_lang="verilog",
                               test_dir=test_dir, build_dir=build_dir, seed=seed,
                               testcase=testcase, extra_env=env, waves=waves, log_file=part,
-                              plusargs=plusargs, results_xml=str(build_dir / f"results_{tag}_{os.getpid()}.xml"))
+                              plusargs=plusargs, results_xml=str(results_file))
     except CpuBoundExceeded as stop:
         raise CpuBoundExceeded(f"{name}: {stop}") from None
+    except SystemExit:
+        # Under pytest cocotb exits when a test failed, and a stop at a bound is told apart here
+        stops = bound_stops(results_file, toplevel)
+        if stops:
+            raise SimBoundExceeded(f"{name}: " + "; ".join(stops)) from None
+        raise
     finally:
         LOGS.mkdir(parents=True, exist_ok=True)
         keep_log(part, node_log())
         part.unlink(missing_ok=True)
     total, failed = get_results(results)
+    stops = bound_stops(results, toplevel)
+    if stops:
+        raise SimBoundExceeded(f"{name}: " + "; ".join(stops))
     assert total > 0, f"{name}: no cocotb test ran"
     assert failed == 0, f"{name}: {failed} of {total} cocotb tests failed"
     return results

@@ -126,7 +126,7 @@ those of `make synth` on the copy named in the row.
 | `formal/` | SymbiYosys harnesses of the replay buffer and the commit boundary |
 | `syn/` | Elaboration script, macro blackboxes, flow configuration and constraints |
 | `sw/lmb_regs.h` | Register header for software |
-| `scripts/` | Planted-fault tool, figure collector, coverage report and layout table |
+| `scripts/` | Planted-fault tool, figure collector, coverage report, simulated-time table and layout table |
 
 ## Running
 
@@ -159,10 +159,13 @@ seconds of its model builds and of its test runs, each outcome file in
 `build/logs/results` holds a test's wall and CPU seconds, and `make ci` prints
 the wall and CPU seconds of every check and of the whole run.
 
-Each simulation of a test is held to a CPU bound taken from the run-time
-table `dv/common/lmb_run_times.py`, far above what the test needs, and a
-simulation stopped there fails its test with a message that names the bound
-(doc/flow.rst, Bounds of a test).
+Every cocotb test is held to a bound in simulated time, a unit test to the
+row of its module in `dv/common/lmb_budget.py` and a top-level test to twice
+its measured time in `dv/common/lmb_sim_times.py`. Each simulation is also held
+to a CPU bound taken from the run-time table `dv/common/lmb_run_times.py`, far
+above what the test needs. A test stopped at either bound fails, even where
+it is an expected failure, with a message that names the bound (doc/flow.rst,
+Bounds of a test).
 
 Everything a run writes goes under its build folder, `build/` unless `BUILD`
 names another (`make test BUILD=/work/build_a`), so two runs with different
@@ -249,7 +252,7 @@ built or a weakness that was found, with its reason.
 | A request sent before a return commit is not held to status 5 | The specification lets such a request wait in the block past the exit refresh, so the tests accept either answer in class order, and wait for the answers to requests sent before the window opened before they write `COMMIT`. |
 | Upstream link has no margin at the read figure | In the random-read bandwidth run the upstream link was busy in 100.0% of its cycles. The read target is met, but a higher read rate could not be returned. |
 | Testbenches see only listed internal signals | Every model is built with only its ports public, because a public writable signal made Verilator evaluate all logic that reads it on every call of the model. A testbench that reads a signal below its top module fails to find it unless the signal is listed in `READ_SIGNALS` of `dv/common/lmb_runner.py`, and `LMB_PUBLIC_ALL=1` builds with every signal public for probing by hand. |
-| Top-level tests have no simulated-time bound | `dv/common/lmb_budget.py` bounds the unit tests only. A hung top-level test is stopped by its own cycle watchdog, or else by the CPU bound of its simulation (doc/flow.rst, Bounds of a test), which for `test_scrub` is 1,265 CPU s, so a hang there costs about 20 minutes of one core before the test fails. |
+| Top-level time bounds come from one run | The simulated-time bound of a top-level test is twice its time in `dv/common/lmb_sim_times.py`, measured once on the CI seeds of every test (doc/flow.rst, Bounds of a test). The regression seeds of `test_stress` and `test_ecc_random` have no rows and share the bound of their test; in one run of all of them none took more than 1.13 times its test's row. A test that grows past twice its time fails until its row is measured again with `scripts/sim_times.py`. A hang in `test_scrub` scrub_pending_write, the longest, still runs about 500 CPU s before it fails. |
 | Gate-level and model targets bounded by wall time | `make gls`, `make gate-rtl` and `make xcheck` stop after `GATE_TIMEOUT` (3,600 s) of wall time and `make model` after 300 s, so on a loaded machine a run that would pass can fail. Such a stop is a failure, never a pass. |
 | Stress seeds only in regress | CI runs seeds 201 and 202 of `test_stress` while `make regress` runs the rest. Traffic now reaches a rank while it is retired or returned to service. |
 | ECC event counts are exact only up to 4,095 pending events | The memory side keeps two 12-bit pending counters; the logged address is that of the latest event of each kind. Past 4,095 the counters saturate and the events beyond are lost, as `test_rdret_ecc_limit` checks at the unit ports. The register counters `ERR_ECC_CE` and `ERR_ECC_UE` were not run past that limit. |
@@ -264,7 +267,7 @@ built or a weakness that was found, with its reason.
 | PHY read delay bound checked in the unit only | The interface specification bounds the time from a RD on CA to its last beat on `phy_rd_data_i` at 2 x 64 - 3 = 125 memory cycles, a PHY delay of at most 93 at CL 120 (doc/interface.rst, Timing of the PHY ports). The read capture's unit tests hold each RD queue at its depth, with every last beat 2 x depth - 1 cycles after its RD at the unit's ports, and stop on `a_rd_room` one cycle past it, at both sizes (`test_rdret_at_depth`, `test_rdret_layout_at_depth`). The top-level testbench returns read beats after a fixed PHY delay of two memory cycles, so the two cycles that the PHY interface adds, and the bound at the PHY ports, are not exercised by any top-level test. |
 | Read decoder lane counts | The read decoder of `lmb_pktdec` accepts 2 to 7 read lanes, and `make test` runs 4 (shipped) and 2 (layout build) only. Three, five, six and seven lanes passed the unit tests once, outside the suite. The eqy proof that the changed decoder is equivalent at four lanes to the one before it was run once and is not kept in the repository. |
 | Read return layout node leaves out the link rate | `test_rdret_layout` runs every read return case but `link_throughput`, because one sub-channel cannot fill the link. The rdret nodes run explicit case lists, so a new case must be added to them to run. |
-| A new build folder starts with an empty compiler cache | Each `BUILD` folder holds its own ccache, so the first run on a new folder builds every model from scratch, like a clean clone. Two folders can share one cache by setting `CCACHE_DIR`, which ccache allows between runs. |
+| A new build folder starts with an empty compiler cache | Each `BUILD` folder holds its own ccache, so the first run on a new folder builds every model from scratch, like a clean clone. Two folders can share one cache by setting `CCACHE_DIR`, since ccache may be used by several runs at once. |
 | Reduced layouts miss full-size fan-out | At layout size a limit bit of `lmb_timing` drives 16 bank trackers instead of 64, so a reduced layout does not show every full-size path. |
 | Gate-level test not run on lmb_top, X check at reduced size only | `make xcheck` passes on the reduced lmb_top netlist of `make synth-gate` (874,075 cells from the sources of this version, 8 slots, 16 read tags and 8 initialization entries, ports and address map unchanged). 155 control output bits are X before reset and all are known after it. The compile took 81 s at a peak of 10.6 GB with `GATE_MEMORY_GB=16`, and the run 175 s at 3.9 GB. `make xcheck-selftest` passes, so on a copy of that netlist whose `dram_reset_n_o` flop has no reset `make xcheck` fails and names that output. `make gls` has not run on any lmb_top netlist, and `make xcheck` has not run on the full-size netlist (1,575,633 cells). From the cost per cell, Icarus needs about 19 GB to compile the full netlist and Verilator about 24 GB for the reduced one, which the 24 GB machine cannot give beside its other jobs. A netlist that fits `make gls` needs one sub-channel or fewer bank groups as well, which the testbench would have to follow. On the lmb_refresh unit netlist `make gls` passes five unit tests and fails them with one flop input tied, and `make gate-rtl` passes `random_data` on the RTL at the reduced sizes. Both targets take the netlist of `make synth` unless `NETLIST` names the reduced one. |
 | Gate-level checks are functional only | Both simulators ignore the delays of the ASAP7 cell models, and an X reported by `make xcheck` must be traced to its flop, because a gate passes an X that its other inputs would mask. `make xcheck` samples the outputs from 16 memory cycles after reset, so a flop without reset that is loaded with known values before then is not found. In `make xcheck-selftest` the X on `dram_reset_n_o` lasted only three checked cycles. |
