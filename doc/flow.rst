@@ -4,7 +4,9 @@ Build and check flow
 Every check runs from the repository root through make. The Makefile sets
 ``LMB_ROOT`` to the repository root and exports it, because the file lists in
 ``rtl/`` name their sources as ``${LMB_ROOT}/...``. Everything that a target
-builds goes under ``build/``, and ``make clean`` removes it.
+writes goes under the build folder, ``build/`` unless ``BUILD`` names another
+one, and ``make clean`` removes it (Build folder). The paths below are those
+of the default folder.
 
 Continuous integration calls ``.ci/run``. It installs any missing apt package
 that the checks use (ccache among them), makes sure that Verilator 5 and Yosys
@@ -133,8 +135,9 @@ pytest functions, some of them parametrized, that call
 and asserts that every cocotb test passed. Only ``test_ddr5_check.py`` of
 the scheduler simulates nothing, and holds plain Python tests of the DDR5
 checker. Pytest collects only the plain functions, because the cocotb tests
-run inside the simulator (``dv/conftest.py`` keeps pytest off them). Builds go
-to ``build/<name>``, or under ``$LMB_BUILD`` if it is set.
+run inside the simulator (``dv/conftest.py`` keeps pytest off them). A model
+is built in ``<name>`` under ``$LMB_BUILD``, which make sets from ``BUILD``,
+and under ``build/`` when it is not set.
 
 A test that is known to fail stays in the suite with
 ``pytest.mark.xfail(reason=..., strict=True)``, and the README lists it among
@@ -209,45 +212,107 @@ run by hand with its node id and ``LMB_REGRESS=1``, for example::
 Bounds of a test
 ~~~~~~~~~~~~~~~~
 
-Every cocotb test of a unit testbench has a bound in simulated time, which
-``dv/common/lmb_budget.py`` lists per test module (and for a few long tests on
-their own) and sets as the test's cocotb timeout (a shorter timeout of the
-test's own stays). A bound is about three times the simulated time of the
-longest test it covers, for example 120 us for the scheduler tests, whose
-bandwidth tests take 37 us. A design that hangs or
-slows down so far that a test runs past its bound fails that test with
-``SimTimeoutError``. The bound is a cycle count and so does not depend on how
-fast or busy the machine is. ``run_sim`` loads that module ahead of the test
-module, so that the bounds are set before cocotb collects the tests.
+Every cocotb test has a bound in simulated time, which
+``dv/common/lmb_budget.py`` sets as the test's cocotb timeout (a shorter
+timeout of the test's own stays). ``run_sim`` loads that module ahead of the
+test module, so that the bounds are set before cocotb collects the tests. A
+bound is a cycle count and so does not depend on how fast or busy the
+machine is.
+
+A unit test takes its bound from ``BOUNDS_US`` in that module, which lists
+the test modules (and a few long tests on their own). A bound there is about
+three times the simulated time of the longest test it covers, for example
+120 us for the scheduler tests, whose bandwidth tests take 37 us.
+
+A top-level test, one on lmb_top, may run twice its own simulated time and
+at least 20 us. The simulated time of every cocotb test of ``dv/top``, the
+longest of its CI seeds, is in ``dv/common/lmb_sim_times.py``. A test without
+a row there takes the longest row of its file, and a file without rows the
+longest row of all. The table was measured on the design as it is, and
+``scripts/sim_times.py`` prints it again from the results files that the
+runs leave in ``$(BUILD)/top_lmb``, so a test whose simulated time changes for
+good gets its row measured again. Two seeds of one test differed by up to
+10% in the run the table comes from (``test_stress`` 42.5 and 46.2 us,
+``random_data_backpressure`` 14.6 and 16.0 us), and in a run of every
+regression seed, which have no rows of their own, none took more than 1.13
+times the row of its test (``test_stress`` seed 203, 51.9 us), well inside
+the factor of two. The longest test, ``test_scrub`` scrub_pending_write, runs 183 us in 253
+CPU s (its row in the run-time table), so a hang there fails after about 500
+CPU s instead of the 1,265 s of its CPU bound. Most top-level tests run under
+35 us and fail a hang far sooner.
+
+When a test reaches its bound, cocotb ends it with ``SimTimeoutError``.
+``run_sim`` reads the results file, and a test that failed after running as
+long as its bound is a stop, because the bound ends a test at that time
+while a shorter timeout of its own ends it sooner. The pytest test then fails
+with ``SimBoundExceeded``, whose message names the cocotb test, the bound and
+what it was derived from. Any other failure, at the test's own timeout too,
+fails the test as before.
 
 Every simulation that ``run_sim`` starts for a pytest test, of a unit or of
-the top level, is also held to a bound in CPU time. It stops a hung
-top-level test whose own cycle watchdog does not fire, and any simulation
-that runs away. The bound is five times the longest CPU seconds that
-``dv/common/lmb_run_times.py`` gives for any test of the same file, and at
-least 300 s. A test without a row of its own, such as a regression seed,
-thus gets the bound of the longest test of its file, and a file without rows
-gets 300 s. The CPU time of a run grows far less than its wall time on a
-loaded or two-core machine, and the factor leaves room for that, so only a
-simulation that would not end reaches the bound. ``run_sim`` sets it as the
-``RLIMIT_CPU`` of the simulator process, which gets ``SIGXCPU`` at the bound
-and ``SIGKILL`` ten seconds later. A simulator stopped this way fails its
-test with ``CpuBoundExceeded``, whose message gives the bound and what it
-was derived from, and ``dv/conftest.py`` fails such a test even where it is
-marked as an expected failure. The model build has no such bound.
+the top level, is also held to a bound in CPU time. It stops any simulation
+that runs away without its simulated time moving on. The bound is five times
+the longest CPU seconds that ``dv/common/lmb_run_times.py`` gives for any
+test of the same file, and at least 300 s. A test without a row of its own,
+such as a regression seed, thus gets the bound of the longest test of its
+file, and a file without rows gets 300 s. The CPU time of a run grows far
+less than its wall time on a loaded or two-core machine, and the factor
+leaves room for that, so only a simulation that would not end reaches the
+bound. ``run_sim`` sets it as the ``RLIMIT_CPU`` of the simulator process,
+which gets ``SIGXCPU`` at the bound and ``SIGKILL`` ten seconds later. A
+simulator stopped this way fails its test with ``CpuBoundExceeded``, whose
+message gives the bound and what it was derived from. The model build has no
+such bound.
+
+A stop at either bound proves nothing about the design, so
+``dv/conftest.py`` fails the test even where it is marked as an expected
+failure. The tests in ``dv/common`` check both bounds on their own. For the
+simulated time, ``test_lmb_budget.py`` runs a small counter
+(``lmb_bound_probe``) with a test that hangs, one that fails and one that
+reaches its own shorter timeout, and requires a stop for the first only.
 
 ================== ======= ==================================================
 Variable           Default Effect
 ================== ======= ==================================================
+``LMB_SIM_FACTOR`` 2       multiple of a top-level test's simulated time, and
+                           0 turns the top-level bound off
+``LMB_SIM_FLOOR``  20      least microseconds of a top-level bound
 ``LMB_CPU_FACTOR`` 5       multiple of the longest CPU seconds of the file,
-                           and 0 turns the bound off (a run with waveforms)
-``LMB_CPU_FLOOR``  300     least CPU seconds of the bound
+                           and 0 turns the CPU bound off (a run with
+                           waveforms)
+``LMB_CPU_FLOOR``  300     least CPU seconds of the CPU bound
 ================== ======= ==================================================
 
 A lower CPU limit that the caller has set on pytest itself, as the
 planted-fault runs do, takes the place of the bound, and ``run_sim`` names it
 when it stops a simulation. A simulation outside pytest, such as that of ``make
 gls``, has no CPU bound from ``run_sim``.
+
+Build folder
+~~~~~~~~~~~~
+
+The Makefile turns ``BUILD`` into an absolute path and exports it as
+``LMB_BUILD``, which ``lmb_runner``, the planted-fault tool and the figure and
+coverage scripts read. A test run writes only there: the models and their
+results files, the compiler cache, the logs and outcome files, the coverage
+data and reports, the figures, the planted-fault copies and proofs, the logs
+of ``make ci``, and the Python byte code, which ``PYTHONPYCACHEPREFIX`` sends
+to ``$(BUILD)/pycache``. Two runs in one tree with different folders, for
+example ``make test BUILD=/work/build_a`` and ``make test
+BUILD=/work/build_b``, thus share no file. Each folder has a compiler cache of
+its own, so the first run on a new folder builds every model from scratch.
+
+``make test``, ``make regress``, ``make figures``, ``make coverage``, ``make
+ci`` and ``make clean`` hold the run lock ``$(BUILD)/run.lock`` for their
+whole run. A second of them on the same folder fails at once, before it
+removes or writes anything, with a message that names the lock and the run
+that last took it. The lock is taken with ``flock`` on file descriptor 9 of
+the recipe's shell, which the pytest runs, scripts and make runs that the
+recipe starts inherit, so it is held until they have ended, even if the make
+above them was stopped first. A make run inside a locked one, such as ``make
+test`` under ``make ci``, finds the lock on its own descriptor 9 and goes on.
+The planted-fault tool has a lock of its own in the same folder (Mutants),
+because ``make ci`` runs it beside ``make test``.
 
 Build time
 ~~~~~~~~~~
@@ -272,7 +337,7 @@ the simulations. We keep the builds short in these ways.
   thousands of lines for the clocked logic of a large model, each of which
   takes gcc minutes at ``-O2``. The split shortens the lmb_top build
   considerably and does not change the run time measurably.
-* Every build goes through ccache, with the cache in ``build/ccache``. The
+* Every build goes through ccache, with the cache in ``$(BUILD)/ccache``. The
   Verilator run-time library is compiled once per run instead of once per
   testbench. ``run_sim`` runs Verilator in the build folder and gives it every
   source and include folder relative to that folder, so the C++ of a model
@@ -458,17 +523,22 @@ Verilator then lints the unit's own file list (or, for a unit without one,
 every list that holds the file) to see that the copy still builds, the test's
 model is built on its own, and the test runs with ``--runxfail``.
 
-The copies and the proofs have fixed folders, ``build/mutants/slot<n>`` and
-``build/eqy/<row>``, so two runs in one tree would overwrite each other's
-copies. ``scripts/mutants.py run`` therefore holds an exclusive lock on
-``build/mutants.lock`` for the whole run, and a second run in the same tree,
-such as ``make mutants`` beside ``make ci``, fails at once with a message
-that names the process holding it. These folders are always under the
-tree's own ``build/``, whatever ``BUILD`` is set to, and runs in two trees
-never meet.
+The copies and the proofs have fixed folders, ``$(BUILD)/mutants/slot<n>``
+and ``$(BUILD)/eqy/<row>``, so two runs on one build folder would overwrite
+each other's copies. ``scripts/mutants.py run`` therefore holds an exclusive
+lock on ``$(BUILD)/mutants.lock`` for the whole run, and a second run on the
+same folder, such as ``make mutants`` beside ``make ci``, fails at once with a
+message that names the process holding it. A copy leaves out the build folder
+and any folder at the top of the tree that holds a run lock. In its slot the
+copy and its own build folder stand to each other as the tree and ``BUILD``
+do. With the default folder the copy is the slot and its build folder is
+``slot<n>/build``, and with ``BUILD=/work/build_a`` for the tree
+``/work/wt/tree`` they are ``slot<n>/wt/tree`` and ``slot<n>/build_a``. Verilator
+thus gets the same relative paths in a copy as in ``make test``, and ccache
+serves the copy the objects of ``make test``.
 
 A hung or slowed simulation is ended by the testbench, through its own
-watchdog or the simulated-time bound of every unit test, so the result of a
+watchdog or the simulated-time bound of every test, so the result of a
 row never depends on the speed of the machine. A CPU-time limit backs this
 up. Each process of a run may take ten times the test's CPU seconds on the
 unchanged tree (``--timeout-factor``), and at least 600 CPU seconds

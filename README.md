@@ -127,7 +127,7 @@ whole-design figures are those of `make synth` on the copy named in the row.
 | `formal/` | SymbiYosys harnesses of the replay buffer and the commit boundary |
 | `syn/` | Elaboration script, macro blackboxes, flow configuration and constraints |
 | `sw/lmb_regs.h` | Register header for software |
-| `scripts/` | Planted-fault tool, figure collector, coverage report and layout table |
+| `scripts/` | Planted-fault tool, figure collector, coverage report, simulated-time table and layout table |
 
 ## Running
 
@@ -164,11 +164,20 @@ seconds of its model builds and of its test runs, each outcome file in
 `build/logs/results` holds a test's wall and CPU seconds, and `make ci` prints
 the wall and CPU seconds of every check and of the whole run.
 
-Each simulation of a test is held to a CPU bound taken from the run-time
-table `dv/common/lmb_run_times.py`, far above what the test needs, and a
-simulation stopped there fails its test with a message that names the bound
-(doc/flow.rst, Bounds of a test). A planted-fault run holds a lock in
-`build/`, so a second one in the same tree fails at once.
+Every cocotb test is held to a bound in simulated time, a unit test to the
+row of its module in `dv/common/lmb_budget.py` and a top-level test to twice
+its measured time in `dv/common/lmb_sim_times.py`. Each simulation is also held
+to a CPU bound taken from the run-time table `dv/common/lmb_run_times.py`, far
+above what the test needs. A test stopped at either bound fails, even where
+it is an expected failure, with a message that names the bound (doc/flow.rst,
+Bounds of a test).
+
+Everything a run writes goes under its build folder, `build/` unless `BUILD`
+names another (`make test BUILD=/work/build_a`), so two runs with different
+folders in one tree share no file. `make test`, `make regress`, `make
+figures`, `make coverage`, `make ci` and `make clean` hold a lock in that
+folder, and a second run on the same folder fails at once. A planted-fault run
+holds a lock of its own there (doc/flow.rst, Build folder).
 
 ### CI time
 
@@ -250,7 +259,7 @@ built or a weakness that was found, with its reason.
 | A request sent before a return commit is not held to status 5 | The specification lets such a request wait in the block past the exit refresh, so the tests accept either answer in class order, and wait for the answers to requests sent before the window opened before they write `COMMIT`. |
 | Upstream link has no margin at the read figure | In the random-read bandwidth run the upstream link was busy in 100.0% of its cycles. The read target is met, but a higher read rate could not be returned. |
 | Testbenches see only listed internal signals | Every model is built with only its ports public, because a public writable signal made Verilator evaluate all logic that reads it on every call of the model. A testbench that reads a signal below its top module fails to find it unless the signal is listed in `READ_SIGNALS` of `dv/common/lmb_runner.py`, and `LMB_PUBLIC_ALL=1` builds with every signal public for probing by hand. |
-| Top-level tests have no simulated-time bound | `dv/common/lmb_budget.py` bounds the unit tests only. A hung top-level test is stopped by its own cycle watchdog, or else by the CPU bound of its simulation (doc/flow.rst, Bounds of a test), which for `test_scrub` is 1,265 CPU s, so a hang there costs about 20 minutes of one core before the test fails. |
+| Top-level time bounds come from one run | The simulated-time bound of a top-level test is twice its time in `dv/common/lmb_sim_times.py`, measured once on the CI seeds of every test (doc/flow.rst, Bounds of a test). The regression seeds of `test_stress` and `test_ecc_random` have no rows and share the bound of their test; in one run of all of them none took more than 1.13 times its test's row. A test that grows past twice its time fails until its row is measured again with `scripts/sim_times.py`. A hang in `test_scrub` scrub_pending_write, the longest, still runs about 500 CPU s before it fails. |
 | Gate-level and model targets bounded by wall time | `make gls`, `make gate-rtl` and `make xcheck` stop after `GATE_TIMEOUT` (3,600 s) of wall time and `make model` after 300 s, so on a loaded machine a run that would pass can fail. Such a stop is a failure, never a pass. |
 | Stress seeds only in regress | CI runs seeds 201 and 202 of `test_stress` while `make regress` runs the rest. |
 | ECC events beyond 4,095 pending are lost | The memory side keeps two 12-bit pending counters, and the logged address is that of the latest event of each kind. Past 4,095 the counters saturate and the events beyond are lost, as `test_rdret_ecc_limit` checks at the unit ports. At the top level, `test_ecc_counts` ecc_counts_paced sends 520 reads of 256 bytes with a corrected and an uncorrectable beat in every sector, one every 24 memory cycles, and `ERR_ECC_CE` and `ERR_ECC_UE` both reach 4,160 as the model counts. A write then clears both. ecc_counts_flood keeps up to 112 reads of 256 bytes in flight, each sector with seven corrected beats and one uncorrectable beat. Its 512 reads hold 28,672 corrected beats and 4,096 poisoned sectors, which the interface specification counts one each, but the counters read 6,183 and 4,095 once settled (seed 71, in a run of `dv/top/test_ecc_counts.py` alone, which `make test` runs as well). Every response and `LOG_ECC_ADDR` are as the model expects. The test stays in `make test` as an expected failure. Saturation at 0xFFFFFFFF is not tested, because 2^32 events take about 7.8 s of memory clock at one per cycle and a write clears a counter instead of loading it. |
@@ -270,7 +279,7 @@ built or a weakness that was found, with its reason.
 | Read bandwidth at a long PHY delay | With the PHY delay at 114 memory cycles at CL 36, the random 64-byte reads of `bandwidth_read` fill 53.7% of the data bus of the lower sub-channel (57.0% of the other, upstream link 68.0%), against 84.7% with the delay of two (`make test`, `dv/top/test_phy_delay.py` longest_delay_read_bandwidth, seed 1, in a run of that file alone). Seeds 2 and 3 of `make regress` gave 51.5% and 52.7%. At most 112 reads are outstanding at the host, as in `bandwidth_read`, and each read holds its tag 112 memory cycles longer, so fewer reads per cycle fit in flight. The interface specification states no bandwidth at a long PHY delay, so the figure is printed without a target. |
 | Read decoder lane counts | The read decoder of `lmb_pktdec` accepts 2 to 7 read lanes, and `make test` runs 4 (shipped) and 2 (layout build) only. Three, five, six and seven lanes passed the unit tests once, outside the suite. The eqy proof that the changed decoder is equivalent at four lanes to the one before it was run once and is not kept in the repository. |
 | Read return layout node leaves out the link rate | `test_rdret_layout` runs every read return case but `link_throughput`, because one sub-channel cannot fill the link. The rdret nodes run explicit case lists, so a new case must be added to them to run. |
-| Two test runs in one tree share their build | Only the planted-fault tool takes a lock. Two `make test` or `make ci` runs in one tree share `build/logs`, the models and the coverage data, and `make test BUILD=<folder>` still builds the models in `build/`. |
+| A new build folder starts with an empty compiler cache | Each `BUILD` folder holds its own ccache, so the first run on a new folder builds every model from scratch, like a clean clone. Two folders can share one cache by setting `CCACHE_DIR`, since ccache may be used by several runs at once. |
 | Reduced layouts miss full-size fan-out | At layout size a limit bit of `lmb_timing` drives 16 bank trackers instead of 64, so a reduced layout does not show every full-size path. |
 | Gate-level test not run on lmb_top, X check at reduced size only | `make xcheck` passes on the reduced lmb_top netlist of `make synth-gate` (874,075 cells from the sources of this version, 8 slots, 16 read tags and 8 initialization entries, ports and address map unchanged). 155 control output bits are X before reset and all are known after it. The compile took 81 s at a peak of 10.6 GB with `GATE_MEMORY_GB=16`, and the run 175 s at 3.9 GB. `make xcheck-selftest` passes, so on a copy of that netlist whose `dram_reset_n_o` flop has no reset `make xcheck` fails and names that output. `make gls` has not run on any lmb_top netlist, and `make xcheck` has not run on the full-size netlist (1,575,633 cells). From the cost per cell, Icarus needs about 19 GB to compile the full netlist and Verilator about 24 GB for the reduced one, which the 24 GB machine cannot give beside its other jobs. A netlist that fits `make gls` needs one sub-channel or fewer bank groups as well, which the testbench would have to follow. On the lmb_refresh unit netlist `make gls` passes five unit tests and fails them with one flop input tied, and `make gate-rtl` passes `random_data` on the RTL at the reduced sizes. Both targets take the netlist of `make synth` unless `NETLIST` names the reduced one. |
 | Gate-level checks are functional only | Both simulators ignore the delays of the ASAP7 cell models, and an X reported by `make xcheck` must be traced to its flop, because a gate passes an X that its other inputs would mask. `make xcheck` samples the outputs from 16 memory cycles after reset, so a flop without reset that is loaded with known values before then is not found. In `make xcheck-selftest` the X on `dram_reset_n_o` lasted only three checked cycles. |
