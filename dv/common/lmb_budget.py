@@ -23,6 +23,7 @@ BOUNDS_US = [
     ("test_link.*", 20),
     ("test_link_twins.random_host", 150),
     ("test_link_twins.*", 40),
+    ("test_phyif.fastest_writes_every_cwl", 50),
     ("test_phyif.*", 10),
     ("test_pktdec.*", 20),
     ("test_pktdec_abort.*", 10),

@@ -18,7 +18,11 @@ module lmb_ram_1r1w #(
   localparam int unsigned MACRO_WIDTH = 64;
   localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
 
-  logic [COLS*MACRO_WIDTH-1:0] wdata_pad, rdata_pad;
+  logic [COLS*MACRO_WIDTH-1:0] wdata_pad;
+  // Padding of the last column is not read back
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [COLS*MACRO_WIDTH-1:0] rdata_pad;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign wdata_pad = {{(COLS * MACRO_WIDTH - WIDTH) {1'b0}}, wdata_i};
   assign rdata_o   = rdata_pad[WIDTH-1:0];

@@ -2,8 +2,9 @@
 // beats in a timeline of future memory cycles, counted from the command's own
 // cycle at the programmed latency. Read commands only raise read enables.
 // Write commands also pull their encoded sectors, which lmb_wdata delivers in
-// command order ahead of time, out of a small beat queue onto the marked
-// beats in order.
+// command order ahead of time, out of a beat queue onto the marked beats in
+// order. The oldest sectors of the queue wait in registers, of which only the
+// first two feed the marked beats, and the rest in a RAM.
 `include "lmb_assert.svh"
 
 module lmb_phyif_beats
@@ -26,8 +27,6 @@ module lmb_phyif_beats
   localparam int unsigned HORIZON = 36;
   localparam int unsigned TL_W = HORIZON * BEATS;
   localparam int unsigned POS_W = $clog2(TL_W);
-  localparam int unsigned QUEUE_SECTORS = 8;
-  localparam int unsigned QPTR_W = $clog2(QUEUE_SECTORS);
   localparam int unsigned BEAT_IDX_W = $clog2(BEATS);
 
   logic [TL_W-1:0] wr_tl_q, rd_tl_q, wr_mark, rd_mark;
@@ -77,16 +76,47 @@ module lmb_phyif_beats
   end
 
   // Beat queue of encoded write sectors
-  wr_sector_t [QUEUE_SECTORS-1:0] queue_q;
-  logic [QPTR_W-1:0] queue_wr_q, queue_rd_q;
-  logic [QPTR_W:0] queue_count_q;
+  // A sector waits at most from WR_DATA_EARLIEST cycles after its WR to the
+  // cycle of its last beat, which is latest for a WR in tCK phase 2 at
+  // CWL_MAX, and at most one sector arrives per cycle (doc/phyif.rst).
+  localparam int unsigned BEATS_PER_TCK = BEATS / PHASES;
+  localparam int unsigned LAST_SLOT_TCK = (CMD_SLOTS - 1) * (PHASES / CMD_SLOTS);
+  localparam int unsigned SECTOR_LAST_CYCLE =
+      (BEATS_PER_TCK * (LAST_SLOT_TCK + CWL_MAX) + BEATS - 1) / BEATS;
+  localparam int unsigned SECTOR_WAIT = SECTOR_LAST_CYCLE - WR_DATA_EARLIEST;
+  localparam int unsigned QUEUE_SECTORS = SECTOR_WAIT;
+  localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_SECTORS + 1);
+  localparam int unsigned WINDOW_SECTORS = 2;
+  localparam int unsigned HEAD_SECTORS = WINDOW_SECTORS + 1;
+  localparam int unsigned HEAD_CNT_W = $clog2(HEAD_SECTORS + 1);
+  // Rows are a power of two above the most the backlog holds, so that the
+  // pointers wrap by themselves and a read never meets a write of its row
+  localparam int unsigned BACKLOG_ROWS = 1 << $clog2(QUEUE_SECTORS);
+  localparam int unsigned BACKLOG_ROW_W = $clog2(BACKLOG_ROWS);
+  localparam int unsigned BACKLOG_CNT_W = $clog2(BACKLOG_ROWS + 1);
+
+  // Arriving sectors are registered, then the oldest sit in three head
+  // registers, of which the first two are the window, and the rest in the
+  // backlog RAM
+  wr_sector_t arrival_q;
+  logic arrival_valid_q;
+  wr_sector_t [HEAD_SECTORS-1:0] head_q, head_d;
+  logic [HEAD_CNT_W-1:0] head_count_q, head_left;
+  logic [HEAD_CNT_W:0] head_rest, head_held;
+  logic read_pending_q;
+  logic [BACKLOG_ROW_W-1:0] row_wr_q, row_rd_q;
+  logic [BACKLOG_CNT_W-1:0] backlog_count_q;
+  logic [$bits(wr_sector_t)-1:0] backlog_rdata;
+  logic backlog_read, backlog_write, input_to_head;
+  logic [QUEUE_CNT_W-1:0] queue_count;
+  logic [HEAD_CNT_W+BEAT_IDX_W-1:0] window_beats;
   logic [BEAT_IDX_W-1:0] beat_ofs_q;
   logic [2*BEATS-1:0][BEAT_W-1:0] window_data;
   logic [2*BEATS-1:0] window_mask;
   logic [BEATS-1:0] wr_now;
   logic [BEAT_IDX_W:0] beats_taken;
-  logic [BEAT_IDX_W+1:0] beat_sum;
-  logic sector_done, pop_two;
+  logic [BEAT_IDX_W:0] beat_sum;
+  logic sector_done;
   logic [BEATS-1:0][BEAT_W-1:0] wr_data_d;
   logic [BEATS-1:0] wr_mask_d;
 
@@ -94,10 +124,10 @@ module lmb_phyif_beats
 
   always_comb begin
     for (int beat = 0; beat < BEATS; beat++) begin
-      window_data[beat] = queue_q[queue_rd_q].beats[beat];
-      window_data[BEATS+beat] = queue_q[QPTR_W'(queue_rd_q+1'b1)].beats[beat];
-      window_mask[beat] = queue_q[queue_rd_q].mask[beat];
-      window_mask[BEATS+beat] = queue_q[QPTR_W'(queue_rd_q+1'b1)].mask[beat];
+      window_data[beat] = head_q[0].beats[beat];
+      window_data[BEATS+beat] = head_q[1].beats[beat];
+      window_mask[beat] = head_q[0].mask[beat];
+      window_mask[BEATS+beat] = head_q[1].mask[beat];
     end
   end
 
@@ -117,28 +147,77 @@ module lmb_phyif_beats
     beats_taken = rank;
   end
 
-  assign beat_sum = {1'b0, beat_ofs_q} + {1'b0, beats_taken};
-  assign sector_done = beat_sum >= (BEAT_IDX_W + 2)'(BEATS);
-  assign pop_two = beat_sum >= (BEAT_IDX_W + 2)'(2 * BEATS);
+  // A cycle has BEATS beats, so at most one sector is used up per cycle
+  assign beat_sum = {1'b0, beat_ofs_q} + beats_taken;
+  assign sector_done = beat_sum >= (BEAT_IDX_W + 1)'(BEATS);
+
+  // While the backlog holds sectors, the head registers and the read in
+  // flight hold three, so a used-up sector is replaced by a backlog read.
+  // The read data joins the head a cycle later, behind the sectors left.
+  assign head_left = head_count_q - HEAD_CNT_W'(sector_done);
+  assign head_rest = {1'b0, head_left} + (HEAD_CNT_W + 1)'(read_pending_q);
+  assign backlog_read = (backlog_count_q != '0) && sector_done;
+  assign input_to_head = arrival_valid_q && (backlog_count_q == '0) &&
+      (head_rest < (HEAD_CNT_W + 1)'(HEAD_SECTORS));
+  assign backlog_write = arrival_valid_q && !input_to_head;
+
+  always_comb begin
+    head_d = head_q;
+    if (sector_done) begin
+      for (int entry = 0; entry < HEAD_SECTORS - 1; entry++) head_d[entry] = head_q[entry+1];
+    end
+    for (int entry = 0; entry < HEAD_SECTORS; entry++) begin
+      if (read_pending_q && head_left == HEAD_CNT_W'(entry)) begin
+        head_d[entry] = wr_sector_t'(backlog_rdata);
+      end
+      if (input_to_head && head_rest == (HEAD_CNT_W + 1)'(entry)) head_d[entry] = arrival_q;
+    end
+  end
+
+  lmb_ram_1r1w #(
+      .DEPTH(BACKLOG_ROWS),
+      .WIDTH($bits(wr_sector_t))
+  ) u_backlog (
+      .clk_i  (clk_i),
+      .we_i   (backlog_write),
+      .waddr_i(row_wr_q),
+      .wdata_i(arrival_q),
+      .re_i   (backlog_read),
+      .raddr_i(row_rd_q),
+      .rdata_o(backlog_rdata)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queue_wr_q    <= '0;
-      queue_rd_q    <= '0;
-      queue_count_q <= '0;
-      beat_ofs_q    <= '0;
+      arrival_valid_q <= 1'b0;
+      head_count_q    <= '0;
+      read_pending_q  <= 1'b0;
+      row_wr_q        <= '0;
+      row_rd_q        <= '0;
+      backlog_count_q <= '0;
+      beat_ofs_q      <= '0;
     end else begin
-      if (wr_valid_i) queue_wr_q <= queue_wr_q + 1'b1;
-      queue_rd_q <= queue_rd_q + QPTR_W'(sector_done) + QPTR_W'(pop_two);
-      queue_count_q <= queue_count_q + (QPTR_W + 1)'(wr_valid_i)
-          - (QPTR_W + 1)'(sector_done) - (QPTR_W + 1)'(pop_two);
+      arrival_valid_q <= wr_valid_i;
+      head_count_q <= HEAD_CNT_W'(head_rest + (HEAD_CNT_W + 1)'(input_to_head));
+      read_pending_q <= backlog_read;
+      row_wr_q <= row_wr_q + BACKLOG_ROW_W'(backlog_write);
+      row_rd_q <= row_rd_q + BACKLOG_ROW_W'(backlog_read);
+      backlog_count_q <= backlog_count_q + BACKLOG_CNT_W'(backlog_write)
+          - BACKLOG_CNT_W'(backlog_read);
       beat_ofs_q <= beat_sum[BEAT_IDX_W-1:0];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (wr_valid_i) queue_q[queue_wr_q] <= wr_data_i;
+    if (wr_valid_i) arrival_q <= wr_data_i;
+    head_q <= head_d;
   end
+
+  assign head_held = {1'b0, head_count_q} + (HEAD_CNT_W + 1)'(read_pending_q);
+  assign queue_count = QUEUE_CNT_W'(arrival_valid_q) + QUEUE_CNT_W'(head_count_q)
+      + QUEUE_CNT_W'(read_pending_q) + QUEUE_CNT_W'(backlog_count_q);
+  assign window_beats = (head_count_q >= HEAD_CNT_W'(WINDOW_SECTORS)) ?
+      (HEAD_CNT_W + BEAT_IDX_W)'(WINDOW_SECTORS * BEATS) : {head_count_q, BEAT_IDX_W'(0)};
 
   // PHY outputs
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -155,11 +234,20 @@ module lmb_phyif_beats
     end
   end
 
-  `LMB_ASSERT(a_queue_no_overflow, wr_valid_i |-> (queue_count_q < (QPTR_W + 1)'(QUEUE_SECTORS)),
-              clk_i, rst_ni)
+  `LMB_ASSERT(
+      a_queue_no_overflow,
+      wr_valid_i |-> (queue_count - QUEUE_CNT_W'(sector_done) < QUEUE_CNT_W'(QUEUE_SECTORS)),
+      clk_i, rst_ni)
   `LMB_ASSERT(a_data_in_time,
-              (beats_taken != '0) |-> ({4'b0, queue_count_q} * 8'(BEATS) >= 8'(beat_sum)), clk_i,
+              (beats_taken != '0) |-> (window_beats >= (HEAD_CNT_W + BEAT_IDX_W)'(beat_sum)),
+              clk_i, rst_ni)
+  `LMB_ASSERT(a_head_full_first,
+              (backlog_count_q != '0) |-> (head_held == (HEAD_CNT_W + 1)'(HEAD_SECTORS)), clk_i,
               rst_ni)
+  `LMB_ASSERT(a_head_room,
+              head_rest + (HEAD_CNT_W + 1)'(input_to_head) <= (HEAD_CNT_W + 1)'(HEAD_SECTORS),
+              clk_i, rst_ni)
+  `LMB_COVER(c_queue_full, queue_count == QUEUE_CNT_W'(QUEUE_SECTORS), clk_i, rst_ni)
   `LMB_ASSERT(a_no_wr_overlap, !(|(wr_tl_q & wr_mark)), clk_i, rst_ni)
   `LMB_ASSERT(a_no_rd_overlap, !(|(rd_tl_q & rd_mark)), clk_i, rst_ni)
   `LMB_ASSERT(a_one_column_per_cycle,

@@ -3,6 +3,7 @@
 The CA decoder and the expected beat positions follow the interface
 specification (DDR5 command encoding, Timing of the PHY ports)."""
 
+import json
 import random
 from pathlib import Path
 
@@ -17,6 +18,17 @@ CMD = {"NOP": 0, "ACT": 1, "RD": 2, "WR": 3, "PRE": 4, "PREAB": 5, "REFAB": 6, "
        "MRW": 8, "MPC": 9, "SRE": 10, "PDE": 12, "PRESB": 14}
 INIT_END, INIT_MRW, INIT_MPC, INIT_WAIT, INIT_RESET = 0, 1, 2, 3, 4
 WATCHDOG = 20000
+ROOT = Path(__file__).resolve().parents[3]
+SEEDS = json.loads((ROOT / "dv" / "tests" / "cases" / "phyif_seeds.json").read_text())
+
+# CWL range of LAT (register description) and the column spacing the scheduler keeps
+CWL_RANGE = range(28, 121)
+CL_RANGE = range(28, 121)
+COLUMN_SPACING_TCK = 8
+# lmb_wdata sends the first sector of a WR three memory cycles after it and the second one
+# cycle later, one sector per cycle in command order, each within WR_DATA_LEAD cycles of its WR
+FIRST_SECTOR_CYCLES = 3
+WR_DATA_LEAD = 5
 
 
 def bits(value, low, width):
@@ -170,126 +182,261 @@ async def init_table_plays(dut):
         assert later - earlier >= t_mrd, f"commands {later - earlier} tCK apart, T_MRD {t_mrd}"
 
 
-@cocotb.test()
-async def traffic_encoding_and_beats(dut):
-    """Random commands: every CA word decodes back, write beats and read enables land at CWL
-    and CL after their command."""
-    rng = random.Random(int(cocotb.RANDOM_SEED))
-    cl, cwl = rng.choice([(36, 34), (40, 38), (30, 28), (37, 35)])
-    monitor = await start(dut, cl=cl, cwl=cwl)
-    dut.init_start_i.value = 1
-    while not int(dut.init_done_o.value):
-        await RisingEdge(dut.clk_i)
-    sent = []  # (cycle, sc, slot, fields)
-    expected_wr = {}  # (sc, cycle) -> list of beats (data, mask) due in that command order
-    pending_sectors = [[] for _ in range(NUM_SC)]  # (due_cycle, beats, mask)
-    last_column = [-10] * NUM_SC
-    cycle = monitor.cycle
-    for step in range(600):
+
+def most_sectors_waiting(cwl):
+    """Most sectors that lmb_wdata has delivered while the last of their beats is still ahead,
+    with BL16 WRs in tCK phase 2 every 8 tCK (doc/phyif.rst, Beat queue)."""
+    last_beat_cycle = (2 * (2 + cwl) + 7) // 8
+    return last_beat_cycle - FIRST_SECTOR_CYCLES
+
+
+def column_fields(rng, **fixed):
+    fields = {"rank": rng.randrange(2), "bg": rng.randrange(8), "ba": rng.randrange(4),
+              "row": rng.randrange(1 << 18), "col": rng.randrange(1 << 7),
+              "ap": rng.randrange(2), "bc8": rng.randrange(2), "op": rng.randrange(1 << 16)}
+    fields.update(fixed)
+    return fields
+
+
+class Traffic:
+    """Drives commands and WR sectors one memory cycle at a time and keeps what the PHY ports
+    must show: every command in order, the read enables at CL and the write beats at CWL, with
+    the sectors of each WR sent as lmb_wdata sends them."""
+
+    def __init__(self, dut, monitor, rng, cl, cwl):
+        self.dut = dut
+        self.monitor = monitor
+        self.rng = rng
+        self.cl = cl
+        self.cwl = cwl
+        self.sent = []  # (cycle, sc, slot, fields)
+        self.expected_wr = {}  # (sc, beat index) -> (data, mask)
+        self.rd_expected = set()  # (sc, beat index)
+        self.pending = [[] for _ in range(NUM_SC)]  # (earliest cycle, WR cycle, beats, mask, last beat cycle)
+        self.delivered = [[] for _ in range(NUM_SC)]  # (cycle sent, cycle of the last beat)
+        self.last_column_tck = [-COLUMN_SPACING_TCK] * NUM_SC
+        self.last_beat_cycle = 0
+
+    def cycle(self):
+        """Memory cycle of the clock edge that samples the inputs driven now."""
+        return self.monitor.cycle + 1
+
+    def column_free(self, sc, slot):
+        return 4 * self.cycle() + 2 * slot - self.last_column_tck[sc] >= COLUMN_SPACING_TCK
+
+    async def set_latencies(self, cl, cwl):
+        """New CL and CWL once every beat of the old ones has left."""
+        while self.pending[0] or self.pending[1] or self.cycle() <= self.last_beat_cycle + 2:
+            await self.step({})
+        self.cl, self.cwl = cl, cwl
+        self.dut.cl_i.value = cl
+        self.dut.cwl_i.value = cwl
+
+    async def step(self, plan, late=0):
+        """One memory cycle. plan maps (sc, slot) to (command name, fields). The sectors of a
+        WR in this cycle are sent late cycles after lmb_wdata would send them."""
+        cycle = self.cycle()
         types = [[0] * SLOTS for _ in range(NUM_SC)]
         values = {name: 0 for name in ("rank", "bg", "ba", "row", "col", "ap", "bc8", "op")}
-        wr_valid = 0
-        wr_beats = 0
-        wr_mask = 0
-        cycle = monitor.cycle + 1  # the edge that samples these inputs
+        for (sc, slot), (kind, fields) in sorted(plan.items()):
+            types[sc][slot] = CMD[kind]
+            index = sc * SLOTS + slot
+            for name, width in (("rank", 1), ("bg", 3), ("ba", 2), ("row", 18), ("col", 7),
+                                ("ap", 1), ("bc8", 1), ("op", 16)):
+                values[name] |= fields[name] << (index * width)
+            self.sent.append((cycle, sc, slot, dict(fields, cmd=kind)))
+            tck = 4 * cycle + 2 * slot
+            if kind in ("RD", "WR"):
+                assert tck - self.last_column_tck[sc] >= COLUMN_SPACING_TCK, "column spacing"
+                self.last_column_tck[sc] = tck
+            bursts = 1 if fields["bc8"] else 2
+            if kind == "RD":
+                start_beat = 2 * (tck + self.cl)
+                for beat in range(8 * bursts):
+                    self.rd_expected.add((sc, start_beat + beat))
+                self.last_beat_cycle = max(self.last_beat_cycle, (start_beat + 8 * bursts) // 8)
+            if kind == "WR":
+                for half in range(bursts):
+                    beats = [self.rng.randrange(1 << BEAT_W) for _ in range(BEATS)]
+                    mask = self.rng.randrange(256)
+                    start_beat = 2 * (tck + self.cwl) + 8 * half
+                    for beat in range(BEATS):
+                        self.expected_wr[(sc, start_beat + beat)] = (beats[beat], bits(mask, beat, 1))
+                    last_cycle = (start_beat + BEATS - 1) // 8
+                    self.last_beat_cycle = max(self.last_beat_cycle, last_cycle + 1)
+                    self.pending[sc].append((cycle + FIRST_SECTOR_CYCLES + half + late, cycle,
+                                             beats, mask, last_cycle))
+        wr_valid = wr_beats = wr_mask = 0
         for sc in range(NUM_SC):
-            column_slot = None
-            if cycle - last_column[sc] >= 3 and rng.random() < 0.6:
-                column_slot = rng.randrange(SLOTS)
-                last_column[sc] = cycle
-            for slot in range(SLOTS):
-                if slot == column_slot:
-                    kind = rng.choice(["RD", "WR"])
-                elif rng.random() < 0.4:
-                    kind = rng.choice(["ACT", "PRE", "PREAB", "REFAB", "PRESB", "REFSB", "MPC"])
-                else:
-                    continue
-                fields = {"rank": rng.randrange(2), "bg": rng.randrange(8), "ba": rng.randrange(4),
-                          "row": rng.randrange(1 << 18), "col": rng.randrange(1 << 7),
-                          "ap": rng.randrange(2), "bc8": rng.randrange(2),
-                          "op": rng.randrange(1 << 16)}
-                if slot == 1 and types[sc][0] and fields["rank"] == sent[-1][3]["rank"]:
-                    fields["rank"] ^= 1
-                types[sc][slot] = CMD[kind]
-                index = sc * SLOTS + slot
-                for name, width in (("rank", 1), ("bg", 3), ("ba", 2), ("row", 18), ("col", 7),
-                                    ("ap", 1), ("bc8", 1), ("op", 16)):
-                    values[name] |= fields[name] << (index * width)
-                sent.append((cycle, sc, slot, dict(fields, cmd=kind)))
-                if kind == "WR":
-                    for half in range(1 if fields["bc8"] else 2):
-                        beats = [rng.randrange(1 << BEAT_W) for _ in range(BEATS)]
-                        mask = rng.randrange(256)
-                        pending_sectors[sc].append((cycle + rng.randrange(0, 5), beats, mask))
-                        start_beat = 8 * cycle + 2 * (2 * slot + cwl) + 8 * half
-                        for beat in range(BEATS):
-                            expected_wr[(sc, start_beat + beat)] = (beats[beat], bits(mask, beat, 1))
-        for sc in range(NUM_SC):
-            if pending_sectors[sc] and pending_sectors[sc][0][0] <= cycle:
-                _, beats, mask = pending_sectors[sc].pop(0)
+            if self.pending[sc] and self.pending[sc][0][0] <= cycle:
+                _, wr_cycle, beats, mask, last_cycle = self.pending[sc].pop(0)
+                assert cycle - wr_cycle <= WR_DATA_LEAD, f"sector sent {cycle - wr_cycle} cycles after its WR"
+                self.delivered[sc].append((cycle, last_cycle))
                 wr_valid |= 1 << sc
                 for beat in range(BEATS):
                     wr_beats |= beats[beat] << ((sc * BEATS + beat) * BEAT_W)
                 wr_mask |= mask << (sc * BEATS)
-        dut.cmd_type_i.value = sum(types[sc][slot] << (4 * (sc * SLOTS + slot))
-                                   for sc in range(NUM_SC) for slot in range(SLOTS))
-        for name in values:
-            getattr(dut, f"cmd_{name}_i").value = values[name]
-        dut.wr_valid_i.value = wr_valid
-        dut.wr_beats_i.value = wr_beats
-        dut.wr_mask_i.value = wr_mask
-        await RisingEdge(dut.clk_i)
-    dut.cmd_type_i.value = 0
-    for sc in range(NUM_SC):
-        while pending_sectors[sc]:
-            _, beats, mask = pending_sectors[sc].pop(0)
-            dut.wr_valid_i.value = 1 << sc
-            dut.wr_beats_i.value = sum(beats[b] << ((sc * BEATS + b) * BEAT_W) for b in range(BEATS))
-            dut.wr_mask_i.value = mask << (sc * BEATS)
-            await RisingEdge(dut.clk_i)
-    dut.wr_valid_i.value = 0
-    for _ in range(40):
-        await RisingEdge(dut.clk_i)
+        self.dut.cmd_type_i.value = sum(types[sc][slot] << (4 * (sc * SLOTS + slot))
+                                        for sc in range(NUM_SC) for slot in range(SLOTS))
+        for name, value in values.items():
+            getattr(self.dut, f"cmd_{name}_i").value = value
+        self.dut.wr_valid_i.value = wr_valid
+        self.dut.wr_beats_i.value = wr_beats
+        self.dut.wr_mask_i.value = wr_mask
+        await RisingEdge(self.dut.clk_i)
 
-    # Commands come out one cycle after they were sampled, in order
-    decoded = [(t, sc, rank, c) for t, sc, rank, c in monitor.commands]
-    expected = []
-    for cycle, sc, slot, fields in sent:
-        expected.append((4 * (cycle) + 2 * slot, sc, fields))
-    expected.sort(key=lambda item: (item[0], item[1]))
-    decoded.sort(key=lambda item: (item[0], item[1]))
-    assert len(decoded) == len(expected), f"{len(decoded)} commands seen, {len(expected)} sent"
-    offset = decoded[0][0] - expected[0][0]
-    assert offset % 4 == 0 and abs(offset) <= 8, f"CA delay of {offset} tCK"
-    rd_expected = set()
-    for (t_exp, sc_exp, fields), (t_got, sc_got, rank, got) in zip(expected, decoded):
-        assert t_got - t_exp == offset and sc_got == sc_exp, (t_exp, t_got, sc_exp, sc_got)
-        assert rank == fields["rank"], (fields, rank)
-        kind = fields["cmd"]
-        assert got["cmd"] == kind, (fields, got)
-        if kind in ("ACT", "PRE", "RD", "WR"):
-            assert (got["bg"], got["ba"]) == (fields["bg"], fields["ba"]), (fields, got)
-        if kind in ("PRESB", "REFSB"):
-            assert got["ba"] == fields["ba"], (fields, got)
-        if kind == "ACT":
-            assert got["row"] == fields["row"], (fields, got)
-        if kind in ("RD", "WR"):
-            assert got["col"] == fields["col"], (fields, got)
-            assert got["ap"] == bool(fields["ap"]) and got["bc8"] == bool(fields["bc8"]), (fields, got)
-        if kind == "MPC":
-            assert got["op"] == fields["op"] & 0xFF, (fields, got)
-        if kind == "RD":
-            start_beat = 2 * (t_got + cl)
-            for beat in range(8 if fields["bc8"] else 16):
-                rd_expected.add((sc_got, start_beat + beat))
-    shift = 8 * offset // 4
-    wr_shifted = {(sc, index + shift): value for (sc, index), value in expected_wr.items()}
-    assert monitor.wr_beats == wr_shifted, "write beats differ from CWL placement"
-    assert monitor.rd_en == rd_expected, "read enables differ from CL placement"
+    async def finish(self):
+        while self.pending[0] or self.pending[1] or self.cycle() <= self.last_beat_cycle + 4:
+            await self.step({})
+
+    def most_waiting(self, sc, since=0):
+        """Most sectors of a sub-channel sent and with their last beat not yet placed, at the
+        start of a cycle, counting the sectors from the given one on."""
+        delivered = self.delivered[sc][since:]
+        events = sorted([(sent + 1, 1) for sent, _ in delivered] + [(last + 1, -1) for _, last in delivered])
+        level = best = 0
+        for _, change in events:
+            level += change
+            best = max(best, level)
+        return best
+
+    def check(self):
+        """Commands come out one cycle after they were sampled, in order, and the beats follow
+        them at CL and CWL."""
+        decoded = sorted(self.monitor.commands, key=lambda item: (item[0], item[1]))
+        expected = sorted(((4 * cycle + 2 * slot, sc, fields) for cycle, sc, slot, fields in self.sent),
+                          key=lambda item: (item[0], item[1]))
+        assert len(decoded) == len(expected), f"{len(decoded)} commands seen, {len(expected)} sent"
+        offset = decoded[0][0] - expected[0][0]
+        assert offset % 4 == 0 and abs(offset) <= 8, f"CA delay of {offset} tCK"
+        for (t_exp, sc_exp, fields), (t_got, sc_got, rank, got) in zip(expected, decoded):
+            assert t_got - t_exp == offset and sc_got == sc_exp, (t_exp, t_got, sc_exp, sc_got)
+            assert rank == fields["rank"], (fields, rank)
+            kind = fields["cmd"]
+            assert got["cmd"] == kind, (fields, got)
+            if kind in ("ACT", "PRE", "RD", "WR"):
+                assert (got["bg"], got["ba"]) == (fields["bg"], fields["ba"]), (fields, got)
+            if kind in ("PRESB", "REFSB"):
+                assert got["ba"] == fields["ba"], (fields, got)
+            if kind == "ACT":
+                assert got["row"] == fields["row"], (fields, got)
+            if kind in ("RD", "WR"):
+                assert got["col"] == fields["col"], (fields, got)
+                assert got["ap"] == bool(fields["ap"]) and got["bc8"] == bool(fields["bc8"]), (fields, got)
+            if kind == "MPC":
+                assert got["op"] == fields["op"] & 0xFF, (fields, got)
+        shift = 2 * offset
+        wr_shifted = {(sc, index + shift): value for (sc, index), value in self.expected_wr.items()}
+        rd_shifted = {(sc, index + shift) for sc, index in self.rd_expected}
+        wrong = sorted(key for key in set(wr_shifted) | set(self.monitor.wr_beats)
+                       if wr_shifted.get(key) != self.monitor.wr_beats.get(key))
+        assert not wrong, f"{len(wrong)} write beats differ from CWL placement, first (sc, beat) {wrong[:4]}"
+        assert self.monitor.rd_en == rd_shifted, "read enables differ from CL placement"
+
+
+async def bring_up(dut, rng, cl, cwl):
+    monitor = await start(dut, cl=cl, cwl=cwl)
+    dut.init_start_i.value = 1
+    while not int(dut.init_done_o.value):
+        await RisingEdge(dut.clk_i)
+    return Traffic(dut, monitor, rng, cl, cwl)
+
+
+def random_plan(traffic, rng, column_rate, wr_share=0.5):
+    """Random commands of one cycle on both sub-channels: a column command where the spacing
+    allows one, with the given chance, and other commands in the free slots."""
+    plan = {}
+    for sc in range(NUM_SC):
+        slots = [slot for slot in range(SLOTS) if traffic.column_free(sc, slot)]
+        column_slot = rng.choice(slots) if slots and rng.random() < column_rate else None
+        for slot in range(SLOTS):
+            if slot == column_slot:
+                kind = "WR" if rng.random() < wr_share else "RD"
+            elif rng.random() < 0.4:
+                kind = rng.choice(["ACT", "PRE", "PREAB", "REFAB", "PRESB", "REFSB", "MPC"])
+            else:
+                continue
+            fields = column_fields(rng)
+            if slot == 1 and (sc, 0) in plan and fields["rank"] == plan[(sc, 0)][1]["rank"]:
+                fields["rank"] ^= 1
+            plan[(sc, slot)] = (kind, fields)
+    return plan
+
+
+async def fastest_writes(traffic, rng, count, phase=None):
+    """count BL16 WRs on each sub-channel, each 8 tCK after the one before, or 10 where the
+    tCK phase changes. phase fixes the phase, otherwise each WR takes either."""
+    left = [count] * NUM_SC
+    chosen = [phase if phase is not None else rng.choice((0, 1)) for _ in range(NUM_SC)]
+    while any(left):
+        plan = {}
+        for sc in range(NUM_SC):
+            if left[sc] and traffic.column_free(sc, chosen[sc]):
+                plan[(sc, chosen[sc])] = ("WR", column_fields(rng, bc8=0))
+                left[sc] -= 1
+                if phase is None:
+                    chosen[sc] = rng.choice((0, 1))
+        await traffic.step(plan)
+
+
+@cocotb.test()
+async def traffic_encoding_and_beats(dut):
+    """Random commands at a random CL and CWL: every CA word decodes back, write beats and read
+    enables land at CWL and CL after their command. Column commands come as often as the
+    8 tCK spacing allows, and some WRs send their sectors a cycle late."""
+    rng = random.Random(int(cocotb.RANDOM_SEED))
+    cl, cwl = rng.choice(CL_RANGE), rng.choice(CWL_RANGE)
+    traffic = await bring_up(dut, rng, cl, cwl)
+    dut._log.info("CL %d, CWL %d", cl, cwl)
+    for _ in range(600):
+        plan = random_plan(traffic, rng, column_rate=0.7)
+        late = 1 if rng.random() < 0.3 else 0
+        await traffic.step(plan, late)
+    await traffic.finish()
+    traffic.check()
+
+
+@cocotb.test()
+async def fastest_writes_every_cwl(dut):
+    """Every CWL from 28 to 120 with a random CL: BL16 WRs in tCK phase 2 as fast as the column
+    spacing allows, which fills the beat queue to its most for that CWL, then random column
+    commands at the fastest rate in either phase."""
+    rng = random.Random(int(cocotb.RANDOM_SEED) + 100)
+    traffic = await bring_up(dut, rng, CL_RANGE[0], CWL_RANGE[0])
+    peaks = {}
+    for cwl in CWL_RANGE:
+        await traffic.set_latencies(rng.choice(CL_RANGE), cwl)
+        before = [len(traffic.delivered[sc]) for sc in range(NUM_SC)]
+        await fastest_writes(traffic, rng, most_sectors_waiting(cwl) // 2 + 4, phase=1)
+        await traffic.finish()
+        peaks[cwl] = [traffic.most_waiting(sc, before[sc]) for sc in range(NUM_SC)]
+        for _ in range(24):
+            await traffic.step(random_plan(traffic, rng, column_rate=1.0, wr_share=0.8))
+    await traffic.finish()
+    traffic.check()
+    short = {cwl: peak for cwl, peak in peaks.items() if peak != [most_sectors_waiting(cwl)] * NUM_SC}
+    assert not short, f"sectors waiting at most (CWL: per sub-channel) {short}"
+
+
+@cocotb.test()
+async def queue_fills_to_bound(dut):
+    """CWL 120 with BL16 WRs in tCK phase 2 every 8 tCK on both sub-channels for 600 cycles.
+    The sectors waiting reach the bound of the beat queue and stay there, and every beat is
+    still placed right."""
+    rng = random.Random(int(cocotb.RANDOM_SEED) + 200)
+    cwl = CWL_RANGE[-1]
+    traffic = await bring_up(dut, rng, rng.choice(CL_RANGE), cwl)
+    await fastest_writes(traffic, rng, 300, phase=1)
+    await traffic.finish()
+    traffic.check()
+    bound = most_sectors_waiting(cwl)
+    peaks = [traffic.most_waiting(sc) for sc in range(NUM_SC)]
+    assert peaks == [bound] * NUM_SC, f"sectors waiting at most {peaks}, bound {bound}"
+    assert all(len(traffic.delivered[sc]) == 600 for sc in range(NUM_SC))
 
 
 def test_phyif():
     here = Path(__file__).resolve().parent
-    for seed in (1, 2, 3):
+    for seed in SEEDS["runs"]:
         run_sim(name="unit_phyif", toplevel="tb_phyif", test_module="test_phyif", test_dir=here,
-                filelists=["phyif.f"], sources=[here / "tb_phyif.sv"], seed=seed)
+                filelists=["sim_models.f", "phyif.f"], sources=[here / "tb_phyif.sv"], seed=seed)
