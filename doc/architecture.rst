@@ -110,6 +110,10 @@ RAMs
      - link
      - 128 x 256 bytes
      - fakeregfile_128x64 x 32
+   * - Beat queue backlog, per sub-channel
+     - memory
+     - 32 x 328 bits
+     - fakeregfile_64x64 x 6 each
 
 Queues, directories and FIFOs under 4,096 bits are flops. Every macro sits
 behind ``lmb_ram_sp`` or ``lmb_ram_1r1w``, and the simulation models of the
