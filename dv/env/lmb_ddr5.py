@@ -1060,15 +1060,32 @@ class MaintSubChannel(Ddr5SubChannel):
 
 
 class PhyReturn:
-    """Fixed-delay return of read beats on phy_rd_data_i."""
+    """Fixed-delay return of read beats on phy_rd_data_i, delay memory cycles after their
+    cycle on phy_rd_en_o."""
 
     def __init__(self, delay=2):
+        # the beats of a cycle are pushed after that cycle's pop, so they need one cycle
+        if delay < 1:
+            raise ValueError(f"PHY read delay of {delay} memory cycles, at least 1 is needed")
         self.delay = delay
         self.queue = {}
+        # memory cycle and sub-channel of every beat returned since the last clear
+        self.record = False
+        self.returned = []
+        self.cleared_at = 0
 
     def push(self, memory_cycle, beats):
         if beats:
             self.queue[memory_cycle + self.delay] = beats
 
     def pop(self, memory_cycle):
-        return self.queue.pop(memory_cycle, {})
+        beats = self.queue.pop(memory_cycle, {})
+        if self.record:
+            self.returned += [(memory_cycle, sc) for sc, _ in sorted(beats)]
+        return beats
+
+    def clear(self, memory_cycle):
+        """Datapath reset: beats still on their way are lost."""
+        self.queue.clear()
+        self.returned.clear()
+        self.cleared_at = memory_cycle

@@ -133,6 +133,8 @@ class Settings:
         self.rx_ready_gap = 0.0
         self.tx_backpressure = 0.0
         self.serdes_latency = 4
+        # memory cycles from a beat on phy_rd_en_o to the same beat on phy_rd_data_i
+        self.phy_read_delay = 2
         self.down_error_rate = 0.0
         self.up_error_rate = 0.0
         self.down_drop_rate = 0.0
@@ -354,7 +356,7 @@ class Testbench:
         self.rx_presented = None
         self.tx_ready = 0
         self.devices = [self.make_device(sc) for sc in range(2)]
-        self.phy = PhyReturn(2)
+        self.phy = PhyReturn(s.phy_read_delay)
         self.rx_log = []
         self.tx_log = []
         self.log_flits = False
@@ -458,7 +460,7 @@ class Testbench:
             self.mem_reset = True
         for device in self.devices:
             device.reset_all()
-        self.phy.queue.clear()
+        self.phy.clear(self.mem_cycle)
         clock = dut.clk_link_i if which == "link" else dut.clk_mem_i
         if offer is not None:
             # the other domain follows through its synchronizer, so the flit goes on halfway
