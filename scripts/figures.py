@@ -21,6 +21,7 @@ EXPECTED = {
     "mix_upstream_link": "dv/top/test_perf.py bandwidth_mix",
     "link_bytes_per_read": "dv/top/test_perf.py link_overhead",
     "commit_latency": "dv/top/test_reconfig.py commit_latency",
+    "long_delay_read_bandwidth": "dv/top/test_phy_delay.py longest_delay_read_bandwidth",
 }
 
 # FIGURE <name> <value> <unit> <op> <limit>, or none in place of op and limit, then any
