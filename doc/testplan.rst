@@ -41,8 +41,9 @@ the same cycle.
        per tCK, keeps bank state, checks every constraint of the active timing
        set, the refresh debt, ``phy_rd_en_o`` and ``phy_wr_en_o`` against the
        command timing and the check bits of every written beat. Read beats
-       come back two memory cycles after they are due. Stored beats can have
-       bits flipped.
+       come back on ``phy_rd_data_i`` a fixed number of memory cycles after
+       their cycle on ``phy_rd_en_o``, two unless a test sets a longer PHY
+       delay. Stored beats can have bits flipped.
    * - APB
      - cocotbext-apb drives the port. A monitor flags an access that is not
        ready in its first access cycle.
@@ -235,6 +236,32 @@ or its watchdog. Seeds are fixed in ``dv/tests/cases/seeds.txt``.
        window in which a refresh held the rank. A design that issues every
        burst at that spacing fills the bus to the limit.
      - P2
+   * - ``test_phy_delay::longest_delay_data``, ``middle_delay_data``,
+       ``longest_delay_data_largest_cl``
+     - 500 random reads and writes of 32 to 256 bytes in both classes, as in
+       ``random_data``, with the PHY delay at the longest that the bound of
+       the specification (Timing of the PHY ports) allows for the programmed
+       CL, 114 memory cycles at CL 36 and 93 at CL 120, and at half of 114.
+       At CL 120, ``T_RTW`` is raised to 96 tCK so that WR data stays clear
+       of the RD data before it. The test matches the returned beats to the
+       RDs on CA in order, and fails if a last beat comes later than the
+       bound allows, or if at the longest delay no RD takes the whole bound.
+       ``make test`` runs seed 1 of every ``test_phy_delay`` case, and
+       ``make regress`` seeds 2 and 3 as well.
+     -
+   * - ``test_phy_delay::longest_delay_data_largest_cl_and_cwl``
+     - As above at CL 120 and CWL 118 with the reset timing set. It fails
+       (see the known issues of the README) and stays as an expected
+       failure.
+     -
+   * - ``test_phy_delay::longest_delay_read_bandwidth``
+     - The random 64-byte read load of ``bandwidth_read`` with a PHY delay of
+       114 memory cycles at CL 36. Prints the data-bus occupancy of the lower
+       sub-channel as ``long_delay_read_bandwidth``, with the most RDs of a
+       sub-channel unanswered at the PHY ports. The specification states no
+       bandwidth at a long PHY delay, so the figure has no target, and the
+       test checks the data and the bound as above.
+     -
    * - ``test_apb::registers``
      - Reset value, writable bits and access type of every register, and
        ``pslverr_o`` on unlisted offsets and on writes to read-only registers.
