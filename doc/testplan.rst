@@ -250,9 +250,9 @@ or its watchdog. Seeds are fixed in ``dv/tests/cases/seeds.txt``.
        ``make regress`` seeds 2 and 3 as well.
      -
    * - ``test_phy_delay::longest_delay_data_largest_cl_and_cwl``
-     - As above at CL 120 and CWL 118 with the reset timing set. It fails
-       (see the known issues of the README) and stays as an expected
-       failure.
+     - As above at CL 120 and CWL 118 with the reset timing set, so that
+       WR sectors wait in the PHY interface for up to 27 memory cycles
+       (doc/phyif.rst, Beat queue).
      -
    * - ``test_phy_delay::longest_delay_read_bandwidth``
      - The random 64-byte read load of ``bandwidth_read`` with a PHY delay of

@@ -161,11 +161,7 @@ CASES = ["longest_delay_data", "middle_delay_data", "longest_delay_data_largest_
          "longest_delay_data_largest_cl_and_cwl", "longest_delay_read_bandwidth"]
 
 # tests that fail on the block as it is, with the reason seen
-FAILING = {
-    "longest_delay_data_largest_cl_and_cwl": "at CWL 118 the run stops on a_queue_no_overflow of "
-                                             "lmb_phyif_beats soon after the traffic starts, whatever "
-                                             "the PHY delay, while CWL 38 and below pass",
-}
+FAILING = {}
 
 
 def cases():
