@@ -636,3 +636,261 @@ to P30 held.
      - None needed.
      - elaboration check, ``a_mode_copies_equal`` in every sched unit test
 
+Beat queue review
+-----------------
+
+The beat queue of ``lmb_phyif`` was rebuilt so that WRs at every CWL of
+``LAT`` fit (PHY interface document, Beat queue). Arriving sectors are
+registered, the three oldest wait in head registers, of which the first two
+are the window, and the rest in a 32-row backlog in ``lmb_ram_1r1w``. We
+worked the cases below through ``lmb_phyif_beats``, ``lmb_ram_1r1w`` and
+``lmb_wdata_stage`` cycle by cycle, and ran the worked cases on
+``lmb_phyif_beats`` alone in a bench outside the repository that checks every
+placed beat against the CWL placement of the interface specification. Cycles
+are memory cycles counted from the WR on ``cmd_i`` (cycle 0). Its first
+sector is on ``wr_valid_i`` in cycle 3, in the input register in cycle 4 and
+in a head register in cycle 5 at the earliest. A beat is placed in the cycle
+in which it reaches the front of the timeline and is on the PHY ports one
+cycle later.
+
+No case failed within the range of ``LAT``. B1 to B8 are risks,
+verification gaps and document errors, all open, each with the fix we
+propose and the test that must show it. B9 to B13 held, and they are kept
+because a later change to the queue could break them. On this version the
+phyif unit test passed with seeds 1 to 3, and Verilator lint of ``lmb_phyif``
+and ``lmb_top`` was clean. The top-level tests, ``make synth`` and
+``make pnr`` were not run for this review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 30 28
+
+   * - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - B1. The sector lead is fixed in three places that nothing ties
+       together. The queue size takes ``WR_DATA_EARLIEST`` (3) from
+       ``lmb_pkg``, ``lmb_wdata_stage`` sends at its own ``FIRST_SEND`` (3),
+       and ``a_wr_data_fixed`` of ``lmb_wdata`` checks the same three cycles
+       as ``WR_DATA_LEAD`` - 2. With ``FIRST_SEND`` at 2 a sector at CWL 120
+       in tCK phase 2 waits 29 cycles. The beats would still be right,
+       because the input register, the head and the 32 rows hold 36 (the
+       bench placed every beat right with 31 waiting at CWL 134), but
+       ``a_queue_no_overflow`` would stop the runs that fill the queue at CWL
+       120, and the phyif
+       unit test, which sends at its own three cycles, would not see the
+       change. The latest lead is coupled to the smallest CWL in the same
+       way. A sector joins the head two cycles after it is on
+       ``wr_valid_i``, and the earliest first beat is in cycle 7 (CWL 28, tCK
+       phase 0). A BC8 whose sector comes at the deadline of
+       ``WR_DATA_LEAD`` (cycle 5) is in the head in cycle 7, the cycle of its
+       first beat, which held in the bench with no cycle to spare. A lead of
+       6 would fail ``a_data_in_time`` there. No unit test sends a first
+       sector in cycle 5, since the random test delays a whole WR by one
+       cycle (4 and 5) and draws one CWL per seed (87, 111 and 83 for seeds 1
+       to 3).
+     - risk
+     - Proposed. ``lmb_wdata_stage`` takes ``FIRST_SEND`` from
+       ``WR_DATA_EARLIEST``, and ``a_wr_data_fixed`` is written with it.
+       ``lmb_pkg`` gains ``CWL_MIN`` (28), and ``lmb_phyif_beats`` checks at
+       elaboration that ``WR_DATA_LEAD`` + 2 is at most 2 ``CWL_MIN`` / 8
+       rounded down (7).
+     - phyif unit ``sectors_at_deadline`` (to be written), CWL 28 with BC8
+       and BL16 WRs in both tCK phases whose sectors come as late as
+       ``WR_DATA_LEAD`` allows, first sector in cycle 5, every beat checked.
+       The elaboration check in every build.
+   * - B2. The backlog path has no cycle to spare at any CWL. At the fastest
+       WR rate a backlog read starts only when a sector is used up, and its
+       data joins the head in the cycle in which its first beat is placed.
+       Take BL16 WRs in tCK phase 2 every 8 tCK at CWL 28, with cycle 0 at
+       the second WR. Its second sector is on ``wr_valid_i`` in cycle 4, goes
+       to the backlog in cycle 5 because the head holds the three sectors
+       ahead of it, is read in cycle 6 when the oldest of them is used up, is
+       on the read port in 7 and in ``head_q[1]`` in 8, the cycle of its
+       first beat. From then on every sector takes this path with the
+       backlog holding one. At CWL 120 the
+       first backlog sector (the second of the WR in cycle 2) is written in
+       cycle 7, read in 31, joins the head in 33 and is placed in 33. This
+       holds by the three-sector argument of the PHY interface document,
+       not by the lead. A second read cycle, for example a register on the
+       RAM output or on ``sector_done`` for timing, would fail
+       ``a_data_in_time`` at every CWL at this rate. The document gives only
+       the direct path, on which the first beat at CWL 28 comes two cycles
+       after the sector can be in the window.
+     - risk, document
+     - Proposed. The PHY interface document (Beat queue) says that a sector
+       from the backlog joins the head in the cycle it is needed, that this
+       rests on one cycle of RAM read latency, and that a longer read needs
+       a fourth head register. A comment at ``u_backlog`` says the same.
+     - phyif unit ``fastest_writes_every_cwl``, whose ``a_data_in_time``
+       fires at every CWL if a read cycle is added
+   * - B3. The timing of the macro pins is not measured. ``arrival_q``
+       drives ``wdata_in`` of the six macros with no logic between, and
+       ``row_wr_q`` and ``row_rd_q`` drive the addresses the same way. The
+       macro asks for 50 ps of hold at every pin, more than the clock to
+       output of a flop at the fast corner (35 to 45 ps at light load), so
+       each of the 328 data and 10 address bits per sub-channel needs hold
+       delay. The one failing path of the ``lmb_link`` layout, 39.0 ps of
+       hold at BC, is of this kind (a register into the write data pin of a
+       register file macro). For setup, ``we_i`` and ``re_i`` come from
+       ``sector_done`` through the beat count of ``wr_now``, the head count
+       and the write select, against 50 ps of setup, and the read data leaves
+       the macro 218 ps after the clock into the head select. The layout of
+       ``lmb_phyif`` in the physical design document is of the earlier queue
+       of eight sectors in flops.
+     - risk, not measured
+     - Proposed. Lay out ``lmb_phyif`` at its layout size with its six
+       macros before the queue is taken as done, and repair hold at the macro
+       pins with a margin if they fail after detailed routing.
+     - ``make pnr PNR_TOPS=lmb_phyif`` with no negative setup or hold slack at
+       WC and BC, and ``make synth`` of the whole design with the 12 macros
+   * - B4. A CWL change with sectors queued is not checked. ``LAT`` is in
+       group 6, which a commit only writes into the committed copy, and
+       ``lmb_cfg_seq`` loads a whole image only after a datapath reset,
+       which clears the queue. CWL therefore never changes under traffic,
+       and the case holds. Nothing in ``lmb_phyif`` checks it, though.
+       Should CWL drop from 60 to 28 while a WR of cycle 0 waits, a WR in
+       cycle 2 marks beats 72 to 87, ahead of the first WR's beats 120 to
+       135, takes the first WR's sectors from the head, and no assertion
+       fires, because the beats do not overlap and the window holds them.
+       The phyif unit test itself changes ``cwl_i`` between CWLs, after the
+       queue has drained.
+     - risk
+     - Proposed. ``lmb_phyif_beats`` asserts that ``cl_i`` and ``cwl_i`` are
+       stable while a beat is marked in either timeline or a sector is
+       queued (``a_latency_stable``). The unit test's changes between drained
+       runs still pass it.
+     - ``a_latency_stable`` in every phyif unit and top-level test, and
+       ``test_reconfig::commit_every_group`` with a new CWL in ``LAT`` (to
+       be added), which must stay out of force until the datapath reset
+   * - B5. ``LAT`` takes any CWL from 0 to 255, while the register
+       description allows 28 to 120 and says nothing of other values. The
+       new queue makes ``CWL_MAX`` a hardware bound. With BL16 WRs in tCK
+       phase 2 every 8 tCK, ``a_queue_no_overflow`` fires from CWL 123 (29
+       waiting), the bench placed every beat right up to CWL 134 (31
+       waiting), and from CWL 135 the last beats of such a WR fall past the
+       36-cycle timeline. At CWL 136, 468 of 480 placed beats were wrong and
+       the backlog count reached 40, past its 32 rows.
+     - risk, specification
+     - Proposed. The register description (Latency and initialization)
+       states that a ``LAT`` write with CL above 120 or CWL outside 28 to 120
+       gets ``pslverr_o`` and leaves the shadow unchanged, and the register
+       block does so. ``lmb_phyif`` asserts the range of the active CL and
+       CWL.
+     - ``test_apb::registers`` with ``LAT`` writes below, at and above each
+       limit
+   * - B6. A reset with sectors in the backlog is not tested. In the bench,
+       12 BL16 WRs at CWL 120 in tCK phase 2 were cut by a reset with 16
+       sectors in the backlog, three in the head, the read row at 0 and the
+       write row at 16. Reset clears the counts, both row pointers, the input
+       valid and the pending read, and leaves the stale rows, which only a
+       write makes readable again. ``lmb_wdata`` leaves reset on the same
+       ``rst_mem_n``, so no sector of an old WR arrives afterwards. Nine WRs
+       at CWL 28 from the first cycle after the reset placed all 144 beats
+       right. So the case holds. No phyif unit test resets the unit under
+       traffic, and the top-level reset tests run at CWL 34, where the
+       fastest rate puts at most two sectors in the backlog, so the suite
+       does not show a reset taken with the backlog in use.
+     - verification gap
+     - Proposed. A unit test of this case. The RAM rows are not cleared and
+       need not be.
+     - phyif unit ``reset_with_backlog`` (to be written), a reset while the
+       backlog holds sectors at CWL 120, then a WR in the first cycle after
+       it, every beat checked
+   * - B7. What the tests show of the queue. The phyif unit test checks
+       every beat against its own CWL placement, which is independent of the
+       RTL. Its peak checks in ``fastest_writes_every_cwl`` and
+       ``queue_fills_to_bound`` count the bench's own deliveries against the
+       formula of the PHY interface document, the derivation the RTL uses,
+       so they show that the stimulus reached the bound, and the beat check
+       shows that the unit held it. ``c_queue_full`` is in no list of cover
+       points, so nothing requires it. ``test_phy_delay`` at CL 120 and CWL
+       118 checks every response against the reference model and every WR
+       beat with the device model, but it gives no figure for the queue, and
+       its longest wait of 27 cycles cannot reach ``c_queue_full``. CWL 120
+       and 39 to 117 run in the unit test only (a listed known issue).
+     - verification gap
+     - Proposed. The test plan lists ``c_queue_full`` and a cover of a
+       backlog read whose data is placed in the cycle it joins the head.
+       ``test_phy_delay`` reports the most WR sectors between their WR on CA
+       and their last beat on ``phy_wr_en_o``.
+     - ``make coverage`` with both covers hit,
+       ``test_phy_delay::longest_delay_data_largest_cl_and_cwl`` printing the
+       figure
+   * - B8. The physical design document still says that a wrapper below 64
+       rows exists only in the reduced builds, and its macro table gives
+       ``fakeregfile_64x64`` for wrappers of depth 64 only. The backlog is a
+       wrapper of depth 32 in every build, on the low 32 rows of six macros
+       per sub-channel, which brings the full design from 56 macros to 68.
+     - document
+     - Proposed. The macro table names ``lmb_ram_1r1w`` of depth 32 in
+       ``lmb_phyif_beats``, and the sentence on smaller depths goes.
+     - none, a document change
+   * - B9. BL16 WRs in tCK phase 2 every 8 tCK at CWL 120. The first three
+       sectors join the head in cycles 5, 6 and 7, and from cycle 7 each
+       arrival is written to the next row. The first beats of the first WR
+       are placed in cycle 30, its first sector is used up in cycle 31 and
+       starts the read of row 0, and in cycle 31 the backlog holds 24 and the
+       queue 28, its size, which it keeps while the WRs go on. Each cycle
+       then reads one row and writes another 24 rows on, the pointers wrap
+       after row 31, and ``a_head_full_first`` holds with two sectors in the
+       head and one read in flight. The backlog peaked at 24, within the 25
+       of the document, which allows for an empty input register. In the
+       bench all 640 beats of 40 WRs were right.
+     - none, holds
+     - None needed.
+     - phyif unit ``queue_fills_to_bound``, ``c_queue_full``,
+       ``a_queue_no_overflow``
+   * - B10. A single BL16 WR at CWL 28, the smallest. Its first sector is in
+       a head register from cycle 5 and its second from cycle 6. In tCK phase
+       0 the first beats (56 to 63) are placed in cycle 7 and the second
+       sector's in cycle 8. In phase 2 beats 60 to 63 come in cycle 7 and the
+       second sector starts in cycle 8. The input register costs one cycle
+       and leaves two. At the fastest rate the sectors take the backlog and
+       arrive just in time (B2).
+     - none, holds
+     - None needed.
+     - phyif unit ``fastest_writes_every_cwl`` (CWL 28 first),
+       ``a_data_in_time``
+   * - B11. A BC8 WR, then BL16 WRs, in mixed tCK phases. A cycle has eight
+       beats and a sector eight, so ``beat_ofs_q`` plus the beats taken is at
+       most 15 and at most one sector is used up per cycle. The
+       ``pop_two`` of the earlier RTL could never be set, and the new RTL
+       drops it. With BL16 WRs in tCK phase 2 in cycles 0 and 2 at CWL 36,
+       cycle 9 takes beats 0 to 3 of the first sector, cycle 10 its beats 4
+       to 7 and beats 0 to 3 of the second, so the first is used up in the
+       middle of the cycle, and cycle 11 finishes the second and starts the
+       next WR's first sector from ``head_q[1]``. The beats of a cycle always
+       lie in ``head_q[0]`` and ``head_q[1]``. A bench run of BC8 and BL16 in
+       both phases at CWL 34 and 120 placed all 240 beats right, with up to
+       16 sectors in the backlog at CWL 120.
+     - none, holds
+     - None needed.
+     - phyif unit ``traffic_encoding_and_beats``, ``a_data_in_time``
+   * - B12. The backlog turns non-empty and empty, and a row could be read
+       and written in one cycle. An arrival goes to the backlog when the
+       backlog holds sectors or the head, with a read in flight counted,
+       holds three. When the last backlog read is in flight, an arrival
+       joins the head behind the read data, in order. At CWL 28 the first
+       backlog write comes in cycle 5 of the second WR, and from then on
+       each cycle writes row *k* + 1 and reads row *k*. A read and a write
+       of one row would need the backlog empty, when no read is made, or
+       holding 32, which it never does, so the RAM's behavior on a read of
+       the row being written does not matter. The simulation model returns
+       the old word.
+     - none, holds
+     - None needed.
+     - ``a_head_full_first``, ``a_head_room``, phyif unit
+       ``fastest_writes_every_cwl``
+   * - B13. Storage rules and area. The flops hold the input register and
+       three head registers, 1,312 bits per sub-channel, under the 4,096-bit
+       line for flop storage. The backlog is behind ``lmb_ram_1r1w``, whose
+       write data comes from a register. The 12 macros use 32 of 64 rows and
+       328 of 384 bits, 43% of their bits. Their area is 12 x 229.3 um2 =
+       2,752 um2, or 4,746 um2 with the 2 um placement halo, against about
+       4,800 um2 of flops alone for 25 sectors of two sub-channels
+       (0.29 um2 each).
+     - none, holds
+     - None needed.
+     - lint and ``make elab``, ``make pnr`` of B3 for the area
