@@ -82,5 +82,9 @@ module lmb_phyif
   end
 
   `LMB_ASSERT(a_no_traffic_before_init, !init_done_o |-> (cmd_i == '0), clk_i, rst_ni)
+  `LMB_ASSERT(
+      a_latency_range,
+      init_done_o |-> (cfg_i.cl <= 8'(CL_MAX) && cfg_i.cwl >= 8'(CWL_MIN) && cfg_i.cwl <= 8'(CWL_MAX)),
+      clk_i, rst_ni)
 
 endmodule

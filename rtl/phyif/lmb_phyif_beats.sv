@@ -84,6 +84,14 @@ module lmb_phyif_beats
   localparam int unsigned SECTOR_LAST_CYCLE =
       (BEATS_PER_TCK * (LAST_SLOT_TCK + CWL_MAX) + BEATS - 1) / BEATS;
   localparam int unsigned SECTOR_WAIT = SECTOR_LAST_CYCLE - WR_DATA_EARLIEST;
+
+  // A sector on wr_valid_i is in a head register two cycles later, so the last sector that
+  // lmb_wdata may send must still make the first beat of a WR at CWL_MIN in tCK phase 0
+  localparam int unsigned ARRIVAL_TO_HEAD = 2;
+  localparam int unsigned FIRST_BEAT_CYCLE_MIN = (BEATS_PER_TCK * CWL_MIN) / BEATS;
+  if (WR_DATA_LEAD + ARRIVAL_TO_HEAD > FIRST_BEAT_CYCLE_MIN) begin : g_bad_lead
+    $error("lmb_phyif_beats needs WR_DATA_LEAD + 2 cycles to the first beat at CWL_MIN");
+  end
   localparam int unsigned QUEUE_SECTORS = SECTOR_WAIT;
   localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_SECTORS + 1);
   localparam int unsigned WINDOW_SECTORS = 2;
@@ -174,6 +182,9 @@ module lmb_phyif_beats
     end
   end
 
+  // At the fastest WR rate a backlog sector joins the head in the very cycle its first beat
+  // is placed. That rests on one cycle of read latency, and a register on the read data or
+  // on sector_done would need a fourth head register.
   lmb_ram_1r1w #(
       .DEPTH(BACKLOG_ROWS),
       .WIDTH($bits(wr_sector_t))
@@ -248,6 +259,32 @@ module lmb_phyif_beats
               head_rest + (HEAD_CNT_W + 1)'(input_to_head) <= (HEAD_CNT_W + 1)'(HEAD_SECTORS),
               clk_i, rst_ni)
   `LMB_COVER(c_queue_full, queue_count == QUEUE_CNT_W'(QUEUE_SECTORS), clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Backlog sector placed in the cycle it joins the head
+  logic joined_valid_q;
+  logic [HEAD_CNT_W-1:0] joined_entry_q;
+  logic joined_placed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      joined_valid_q <= 1'b0;
+      joined_entry_q <= '0;
+    end else begin
+      joined_valid_q <= read_pending_q;
+      joined_entry_q <= head_left;
+    end
+  end
+
+  assign joined_placed = joined_valid_q && (beats_taken != '0) &&
+      ((HEAD_CNT_W + BEAT_IDX_W)'(beat_sum) > {joined_entry_q, BEAT_IDX_W'(0)});
+  `LMB_COVER(c_backlog_just_in_time, joined_placed, clk_i, rst_ni)
+
+  // Latencies stay put while any beat or sector is pending
+  logic latency_busy;
+  assign latency_busy = (|wr_tl_q) || (|rd_tl_q) || (queue_count != '0);
+  `LMB_ASSERT(a_latency_stable, latency_busy |-> ($stable(cl_i) && $stable(cwl_i)), clk_i, rst_ni)
+`endif
   `LMB_ASSERT(a_no_wr_overlap, !(|(wr_tl_q & wr_mark)), clk_i, rst_ni)
   `LMB_ASSERT(a_no_rd_overlap, !(|(rd_tl_q & rd_mark)), clk_i, rst_ni)
   `LMB_ASSERT(a_one_column_per_cycle,

@@ -108,7 +108,9 @@ package lmb_pkg;
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned WR_DATA_LEAD = 5;  // memory cycles from a WR command to its data at the PHY interface
   localparam int unsigned WR_DATA_EARLIEST = 3;  // fewest memory cycles from a WR command to its data
+  localparam int unsigned CWL_MIN = 28;  // smallest CWL of LAT, in tCK
   localparam int unsigned CWL_MAX = 120;  // largest CWL of LAT, in tCK
+  localparam int unsigned CL_MAX = 120;  // largest CL of LAT, in tCK
 
   // Mode register and MPC opcodes that maintenance issues
   localparam logic [7:0] MR_REFRESH = 8'd4;  // MR4, OP[4] set selects the 2x refresh mode

@@ -376,13 +376,14 @@ module lmb_wdata (
     end
 
     // owed_hist_q[k] counts the sectors of WRs up to k + 1 cycles ago. The staging delivers
-    // every sector three or four cycles after its WR, one cycle ahead of the deadline.
+    // each sector WR_DATA_EARLIEST cycles after its WR or one cycle later, ahead of the deadline.
     `LMB_ASSERT(a_wr_data_lead, $signed(
                 delivered_q + 8'(wr_valid_o[sc]) - owed_hist_q[WR_DATA_LEAD-1]) >= 0, clk_i, rst_ni)
     `LMB_ASSERT(a_wr_data_margin, $signed(
                 delivered_q + 8'(wr_valid_o[sc]) - owed_hist_q[WR_DATA_LEAD-2]) >= 0, clk_i, rst_ni)
     `LMB_ASSERT(a_wr_data_fixed, $signed(
-                owed_hist_q[WR_DATA_LEAD-3] - delivered_q - 8'(wr_valid_o[sc])) >= 0, clk_i, rst_ni)
+                owed_hist_q[WR_DATA_EARLIEST-1] - delivered_q - 8'(wr_valid_o[sc])) >= 0, clk_i,
+                rst_ni)
   end
 `endif
 

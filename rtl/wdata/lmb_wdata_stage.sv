@@ -110,7 +110,7 @@ module lmb_wdata_stage
   end
 
   // Send times
-  localparam int unsigned FIRST_SEND = 3;
+  localparam int unsigned FIRST_SEND = WR_DATA_EARLIEST;
 
   logic [FIRST_SEND-1:0] age_valid_q;
   logic send_first;

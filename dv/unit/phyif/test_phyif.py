@@ -84,9 +84,10 @@ class PhyMonitor:
         self.wr_beats = {}  # (sc, beat index) -> (data, mask)
         self.rd_en = set()  # (sc, beat index)
         self.idle_phase_errors = []
+        self.active = True
 
     async def run(self):
-        while True:
+        while self.active:
             await RisingEdge(self.dut.clk_i)
             await ReadOnly()
             self.cycle += 1
@@ -214,6 +215,7 @@ class Traffic:
         self.rd_expected = set()  # (sc, beat index)
         self.pending = [[] for _ in range(NUM_SC)]  # (earliest cycle, WR cycle, beats, mask, last beat cycle)
         self.delivered = [[] for _ in range(NUM_SC)]  # (cycle sent, cycle of the last beat)
+        self.leads = []  # (sc, tCK phase, BC8, cycles from the WR to its sector)
         self.last_column_tck = [-COLUMN_SPACING_TCK] * NUM_SC
         self.last_beat_cycle = 0
 
@@ -265,12 +267,13 @@ class Traffic:
                     last_cycle = (start_beat + BEATS - 1) // 8
                     self.last_beat_cycle = max(self.last_beat_cycle, last_cycle + 1)
                     self.pending[sc].append((cycle + FIRST_SECTOR_CYCLES + half + late, cycle,
-                                             beats, mask, last_cycle))
+                                             beats, mask, last_cycle, slot, fields["bc8"]))
         wr_valid = wr_beats = wr_mask = 0
         for sc in range(NUM_SC):
             if self.pending[sc] and self.pending[sc][0][0] <= cycle:
-                _, wr_cycle, beats, mask, last_cycle = self.pending[sc].pop(0)
+                _, wr_cycle, beats, mask, last_cycle, slot, bc8 = self.pending[sc].pop(0)
                 assert cycle - wr_cycle <= WR_DATA_LEAD, f"sector sent {cycle - wr_cycle} cycles after its WR"
+                self.leads.append((sc, slot, bc8, cycle - wr_cycle))
                 self.delivered[sc].append((cycle, last_cycle))
                 wr_valid |= 1 << sc
                 for beat in range(BEATS):
@@ -288,6 +291,11 @@ class Traffic:
     async def finish(self):
         while self.pending[0] or self.pending[1] or self.cycle() <= self.last_beat_cycle + 4:
             await self.step({})
+
+    def waiting_now(self, sc):
+        """Sectors of a sub-channel sent before this cycle whose last beat is not yet placed."""
+        cycle = self.cycle()
+        return sum(1 for sent, last in self.delivered[sc] if sent < cycle <= last)
 
     def most_waiting(self, sc, since=0):
         """Most sectors of a sub-channel sent and with their last beat not yet placed, at the
@@ -433,6 +441,84 @@ async def queue_fills_to_bound(dut):
     peaks = [traffic.most_waiting(sc) for sc in range(NUM_SC)]
     assert peaks == [bound] * NUM_SC, f"sectors waiting at most {peaks}, bound {bound}"
     assert all(len(traffic.delivered[sc]) == 600 for sc in range(NUM_SC))
+
+
+@cocotb.test()
+async def sectors_at_deadline(dut):
+    """CWL 28, the smallest, with BC8 and BL16 WRs in both tCK phases whose sectors come as late
+    as WR_DATA_LEAD allows: a BC8 sector, or the second sector of a BL16, in the fifth cycle
+    after its WR. Single WRs come first, then WRs as fast as the column spacing allows."""
+    rng = random.Random(int(cocotb.RANDOM_SEED) + 300)
+    cwl = CWL_RANGE[0]
+    traffic = await bring_up(dut, rng, rng.choice(CL_RANGE), cwl)
+    for bc8 in (1, 0):
+        for slot in range(SLOTS):
+            for sc in range(NUM_SC):
+                late = WR_DATA_LEAD - FIRST_SECTOR_CYCLES - (1 - bc8)
+                await traffic.step({(sc, slot): ("WR", column_fields(rng, bc8=bc8))}, late)
+                for _ in range(12):
+                    await traffic.step({})
+    for _ in range(400):
+        plan = {}
+        for sc in range(NUM_SC):
+            slots = [slot for slot in range(SLOTS) if traffic.column_free(sc, slot)]
+            if slots:
+                plan[(sc, rng.choice(slots))] = ("WR", column_fields(rng))
+        # The sectors of a BC8 may come a cycle later than those of a BL16
+        late = WR_DATA_LEAD - FIRST_SECTOR_CYCLES - 1
+        if plan and all(fields["bc8"] for _, fields in plan.values()) and rng.random() < 0.5:
+            late += 1
+        await traffic.step(plan, late)
+    await traffic.finish()
+    traffic.check()
+    at_deadline = {(slot, bc8) for sc, slot, bc8, lead in traffic.leads if lead == WR_DATA_LEAD}
+    wanted = {(slot, bc8) for slot in range(SLOTS) for bc8 in (0, 1)}
+    assert at_deadline == wanted, f"sectors at the deadline only for (slot, BC8) {sorted(at_deadline)}"
+
+
+async def reset_unit(dut):
+    """Three cycles of reset with the command and sector inputs quiet."""
+    for name in ("cmd_type_i", "wr_valid_i"):
+        getattr(dut, name).value = 0
+    dut.rst_ni.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+
+
+@cocotb.test()
+async def reset_with_backlog(dut):
+    """BL16 WRs in tCK phase 2 every 8 tCK at CWL 120 until their sectors fill the backlog, and a
+    reset before the first of their beats. From the first cycle that initialization allows, WRs
+    at CWL 28 and then at CWL 120 as fast as the column spacing allows. None of the beats of the
+    WRs before the reset may reach the PHY ports, and every beat after it is checked."""
+    rng = random.Random(int(cocotb.RANDOM_SEED) + 400)
+    cl = rng.choice(CL_RANGE)
+    before = await bring_up(dut, rng, cl, CWL_RANGE[-1])
+    await fastest_writes(before, rng, 12, phase=1)
+    while before.pending[0] or before.pending[1]:
+        await before.step({})
+    # Three head registers and an empty input register, the rest in the backlog
+    waiting = [before.waiting_now(sc) for sc in range(NUM_SC)]
+    assert all(count >= 3 + 16 for count in waiting), f"sectors waiting at the reset {waiting}"
+    first_beat = min(index for _, index in before.expected_wr) // 8
+    assert before.cycle() + 1 < first_beat, "the reset comes after the first beat"
+    before.monitor.active = False
+    dut.cwl_i.value = CWL_RANGE[0]
+    await reset_unit(dut)
+    monitor = PhyMonitor(dut)
+    cocotb.start_soon(monitor.run())
+    await RisingEdge(dut.clk_i)
+    while not int(dut.init_done_o.value):
+        await RisingEdge(dut.clk_i)
+    after = Traffic(dut, monitor, rng, cl, CWL_RANGE[0])
+    await fastest_writes(after, rng, 9, phase=1)
+    await after.finish()
+    await after.set_latencies(cl, CWL_RANGE[-1])
+    await fastest_writes(after, rng, 40, phase=1)
+    await after.finish()
+    assert not before.monitor.wr_beats, "write beats on the PHY ports before the reset"
+    after.check()
 
 
 def test_phyif():
