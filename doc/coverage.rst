@@ -79,13 +79,15 @@ Cover points
 
 The cover points are those of the top-level test plan (Cover points).
 ``dv/coverage/cover_points.txt`` gives the evidence for each of them, under
-its name as the plan's table spells it. There are two kinds of evidence.
+its name as the plan's table spells it. There are three kinds of evidence.
 
 ============ ==================================================================
 Evidence     Holds when
 ============ ==================================================================
 ``point``    a line or branch point on a line of the named file that holds the
              given text was reached (an else point does not count)
+``cover``    the named ``LMB_COVER`` property, given as module and property,
+             was hit in any model
 ``test``     every test whose node id starts with the given text ran in the
              last ``make test`` or ``make regress`` and passed
 ============ ==================================================================
@@ -97,7 +99,8 @@ cover point of the plan with no evidence, evidence for a name that is not in
 the plan, and evidence whose file line no longer exists all fail the report.
 The outcomes come from ``build/logs/results``, which ``make test`` writes. The
 RTL's own ``LMB_COVER`` properties are counted too (``--coverage-user``), and
-the summary lists each with its count, but they are not checked.
+the summary lists each with its count. Only those named by ``cover`` evidence
+are checked.
 
 Reports
 -------

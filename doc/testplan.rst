@@ -339,6 +339,10 @@ Cover points
    * - A transfer offered in the first cycle after each reset
      - ``link_reset_first_flit``, ``mem_reset_first_flit``,
        ``register_reset_first_access``
+   * - Beat queue of the PHY interface full, and a backlog sector placed as
+       it joins the head
+     - ``dv/unit/phyif`` (``c_queue_full`` and ``c_backlog_just_in_time`` of
+       ``lmb_phyif_beats``). The top-level tests do not fill the queue.
 
 Live reconfiguration
 --------------------

@@ -145,8 +145,8 @@ def testplan_cover_points(testplan):
 
 
 def read_cover_map(path):
-    """Cover point names, each followed by indented evidence lines: point <file> <text>, or
-    test <node id prefix>."""
+    """Cover point names, each followed by indented evidence lines: point <file> <text>,
+    cover <module>.<property>, or test <node id prefix>."""
     entries, current = {}, None
     for number, text in enumerate(path.read_text().splitlines(), start=1):
         if not text.strip() or text.lstrip().startswith("#"):
@@ -156,9 +156,10 @@ def read_cover_map(path):
             entries[current] = []
             continue
         words = text.split(None, 2)
-        if current is None or len(words) < 2 or words[0] not in ("point", "test") or \
-                (words[0] == "point" and len(words) < 3):
-            sys.exit(f"coverage: {path}:{number}: expected 'point <file> <text>' or 'test <node>'")
+        if current is None or len(words) < 2 or words[0] not in ("point", "cover", "test") or \
+                (words[0] == "point" and len(words) < 3) or (words[0] == "cover" and len(words) > 2):
+            sys.exit(f"coverage: {path}:{number}: expected 'point <file> <text>', "
+                     "'cover <module>.<property>' or 'test <node>'")
         entries[current].append(words)
     return entries
 
@@ -199,8 +200,12 @@ def failed_results(folder):
                   if path.read_text().split()[:1] in (["failed"], ["xpassed"]))
 
 
-def check_evidence(words, points, passed, seen):
+def check_evidence(words, points, covers, passed, seen):
     """Whether one piece of evidence holds, and why not."""
+    if words[0] == "cover":
+        if words[1] not in covers:
+            return False, f"no cover property {words[1]} in the data"
+        return covers[words[1]] > 0, f"cover property {words[1]} never hit"
     if words[0] == "test":
         nodes = [node for node in seen if node.startswith(words[1]) or
                  node.startswith(result_name(words[1])[:-len(".txt")])]
@@ -303,15 +308,15 @@ def main():
             errors.append(f"cover point '{name}' has no evidence in {args.cover_points.name}")
             lines.append(f"{name}  no evidence")
             continue
-        failed = [why for holds, why in (check_evidence(words, points, passed, seen) for words in evidence)
-                  if not holds]
+        failed = [why for holds, why in (check_evidence(words, points, covers, passed, seen)
+                                         for words in evidence) if not holds]
         lines.append(f"{name}  {'hit' if not failed else 'not hit: ' + '; '.join(failed)}")
         errors += [f"cover point '{name}': {why}" for why in failed]
     for name in cover_map:
         if name not in names:
             errors.append(f"cover point '{name}' of {args.cover_points.name} is not in the test plan")
 
-    # The RTL's own cover properties are reported, not checked
+    # Every cover property of the RTL is reported, and those that the plan names are checked above
     lines += ["", "RTL cover property  Count"]
     lines += [f"{name}  {count}" for name, count in sorted(covers.items())]
 
