@@ -134,9 +134,28 @@ registers behind the sectors left there. The backlog holds at most 25
 sectors. It has 32 rows, a power of two, so that its pointers wrap by
 themselves and a read never meets a write of the same row.
 
-At the smallest CWL of 28 tCK, the first beat of a WR in tCK phase 0 falls in
-the seventh memory cycle after the WR, two cycles after its first sector
-can be in the window.
+At the fastest WR rate this leaves no cycle to spare. A sector read from the
+backlog joins the head registers in the very cycle in which its first beat
+is placed. For example, with BL16 WRs in tCK phase 2 every 8 tCK at CWL 28,
+the second sector of a WR sent in cycle 0 arrives in cycle 4, is written to
+the backlog in cycle 5, is read in cycle 6 when the oldest sector is used up,
+and is in the second head register in cycle 8, the cycle of its first beat.
+This rests on the single cycle of read latency of the RAM. A register on the
+read data, or on the used-up signal that starts the read, would need a
+fourth head register.
+
+The direct path has no spare cycle at the smallest CWL either. At CWL 28 tCK
+(``CWL_MIN`` of ``lmb_pkg``), the first beat of a WR in tCK phase 0 falls in
+the seventh memory cycle after the WR. A BC8 sector that ``lmb_wdata`` sends
+at its deadline of ``WR_DATA_LEAD`` (5) cycles is registered in cycle 6 and in
+the window in cycle 7, just in time. ``lmb_phyif_beats`` therefore checks at
+elaboration that ``WR_DATA_LEAD`` + 2 is at most the cycle of that first beat,
+2 ``CWL_MIN`` / 8 rounded down, and a later deadline or a smaller
+``CWL_MIN`` stops the build.
+
+After a datapath reset the counts, the row pointers, the input register and
+the read in flight are cleared, while the rows keep their old contents.
+A row is only read after a write, so stale rows are never placed.
 
 Assertions
 ----------
@@ -147,11 +166,16 @@ Assertions
 three sectors whenever the backlog holds any (``a_head_full_first``), that
 the head registers never take more than three (``a_head_room``), that beats
 of one direction never overlap and that a sub-channel has at most one column
-command per cycle. The cover ``c_queue_full`` marks a cycle with the queue
-full. ``lmb_phyif`` checks that
-the scheduler is silent until initialization is done, the encoder that chip
-select is low only in phases 0 and 2 and for one rank at a time, and the
-sequencer that no command goes out while DRAM reset is held.
+command per cycle. CL and CWL must not change while a beat is marked in
+either timeline or a sector is queued (``a_latency_stable``). ``LAT`` reaches
+them only through a datapath reset, which empties both. The cover
+``c_queue_full`` marks a cycle with the queue full, and
+``c_backlog_just_in_time`` a cycle in which a sector read from the backlog is
+placed in the cycle it joins the head registers. ``lmb_phyif`` checks that
+the scheduler is silent until initialization is done, that CL is at most 120
+and CWL from 28 to 120 tCK once it is done (``a_latency_range``), the encoder
+that chip select is low only in phases 0 and 2 and for one rank at a time,
+and the sequencer that no command goes out while DRAM reset is held.
 
 Verification
 ------------
@@ -184,5 +208,16 @@ test runs with the seeds of ``dv/tests/cases/phyif_seeds.json``.
    * - ``queue_fills_to_bound``
      - CWL 120 with 300 BL16 WRs in tCK phase 2 every 8 tCK on both
        sub-channels, so 28 sectors wait for most of the run
+   * - ``sectors_at_deadline``
+     - CWL 28 with single BC8 and BL16 WRs in both tCK phases, then 400
+       cycles of WRs as fast as the spacing allows, each sector as late as
+       ``WR_DATA_LEAD`` allows. The test checks that a sector came at the
+       deadline for each burst length and phase.
+   * - ``reset_with_backlog``
+     - Twelve BL16 WRs in tCK phase 2 every 8 tCK at CWL 120 on both
+       sub-channels, and a reset with at least 16 of their sectors in the
+       backlog, before their first beat. From the first cycle that
+       initialization allows, WRs at the fastest rate at CWL 28 and then at
+       CWL 120. No beat of the WRs before the reset may appear.
 
 The layout size of one sub-channel is checked by lint only.

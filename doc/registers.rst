@@ -430,6 +430,12 @@ Latency and initialization, group 6
        ``2*sc + rank``), 23:0 argument
      - 0
 
+A committed ``LAT`` takes effect at the next datapath reset, like every
+setting of group 6, so CL and CWL never change under traffic. The block
+supports CL up to 120 tCK and CWL from 28 to 120 tCK. The register takes any
+value, but other latencies are not supported, and the PHY interface asserts
+the range once initialization is done.
+
 The initialization table is played after every datapath reset, entry 0
 first, up to ``INIT_COUNT`` entries or the first END. The operations are: 0 END,
 1 MRW (argument 15:8 mode register, 7:0 operand), 2 MPC (argument 7:0
