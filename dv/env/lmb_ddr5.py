@@ -1069,14 +1069,20 @@ class PhyReturn:
             raise ValueError(f"PHY read delay of {delay} memory cycles, at least 1 is needed")
         self.delay = delay
         self.queue = {}
-        # memory cycle and sub-channel of every beat returned since the last clear
+        # memory cycle and sub-channel of every beat returned since the last clear, and of
+        # every write beat on phy_wr_en_o
         self.record = False
         self.returned = []
+        self.written = []
         self.cleared_at = 0
 
     def push(self, memory_cycle, beats):
         if beats:
             self.queue[memory_cycle + self.delay] = beats
+
+    def note_writes(self, memory_cycle, sc, enables):
+        if self.record:
+            self.written += [(memory_cycle, sc)] * bin(enables).count("1")
 
     def pop(self, memory_cycle):
         beats = self.queue.pop(memory_cycle, {})
@@ -1088,4 +1094,5 @@ class PhyReturn:
         """Datapath reset: beats still on their way are lost."""
         self.queue.clear()
         self.returned.clear()
+        self.written.clear()
         self.cleared_at = memory_cycle

@@ -673,6 +673,7 @@ class Testbench:
             returned = {}
             for sc in range(2):
                 sc_wr = bits(wr_en, sc * 8, 8)
+                self.phy.note_writes(cycle, sc, sc_wr)
                 beats_in = [bits(wr_data, (sc * 8 + b) * 40, 40) for b in range(8)] if sc_wr else [0] * 8
                 out = devices[sc].data_cycle(cycle, bits(rd_en, sc * 8, 8), sc_wr,
                                              bits(wr_mask, sc * 8, 8), beats_in)

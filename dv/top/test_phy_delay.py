@@ -5,7 +5,7 @@ import random
 import cocotb
 import pytest
 
-from lmb_ddr5 import RD, TIMING_RESET
+from lmb_ddr5 import RD, TIMING_RESET, WR
 from lmb_tb import CL_RESET, CWL_RESET, Settings, Testbench, report_figure
 from lmb_top_common import random_traffic, run_top, seeds
 from test_perf import keep_busy
@@ -70,6 +70,26 @@ def deepest(matched):
     return best
 
 
+def write_sectors_waiting(tb):
+    """Most WR sectors of a sub-channel between their WR on CA and their last beat on
+    phy_wr_en_o, the write beats matched to the sectors of the WRs in order, and the WRs whose
+    beats did not all come."""
+    depth, problems = 0, []
+    for sc, device in enumerate(tb.devices):
+        sectors = []
+        for tck, name, _, first, _ in device.commands:
+            if name == WR and tck >= 4 * tb.phy.cleared_at:
+                sectors += [tck // 4] * (2 if first >> 5 & 1 else 1)
+        cycles = [cycle for cycle, beat_sc in tb.phy.written if beat_sc == sc]
+        if len(cycles) != 8 * len(sectors):
+            problems.append(f"sc{sc}: {len(cycles)} write beats on phy_wr_en_o for {len(sectors)} sectors")
+        pairs = [(start, cycles[8 * index + 7]) for index, start in enumerate(sectors)
+                 if 8 * index + 7 < len(cycles)]
+        depth = max(depth, deepest(pairs))
+    tb.log.info("at most %d WR sectors between their WR on CA and their last beat", depth)
+    return depth, problems
+
+
 def return_times(tb, at_bound):
     """The longest RD to last beat and the most RDs unanswered, over both sub-channels, and
     what broke the bound: a RD answered late or never, or with at_bound no RD that took the
@@ -111,7 +131,8 @@ async def random_data(dut, settings, at_bound):
     tb.finish()
     assert tb.host.responses == sent, f"{tb.host.responses} responses to {sent} requests"
     _, _, problems = return_times(tb, at_bound)
-    assert not problems, "; ".join(problems)
+    _, write_problems = write_sectors_waiting(tb)
+    assert not problems + write_problems, "; ".join(problems + write_problems)
 
 
 @cocotb.test()

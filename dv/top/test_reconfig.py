@@ -12,7 +12,7 @@ from lmb_format import KIND_WRITE
 from lmb_link_host import Request
 from lmb_ref import SECTOR_BYTES
 from lmb_tb import (APB_PERIOD_PS, COMMIT_GO, MaintTestbench, INIT_MPC, INIT_MRW, INIT_RESET, INIT_WAIT,
-                    INT_COMMIT_DONE, REG_COMMIT, REG_DEST_ID, REG_INT_ENABLE, REG_INT_STATUS,
+                    INT_COMMIT_DONE, REG_COMMIT, REG_DEST_ID, REG_INT_ENABLE, REG_INT_STATUS, REG_LAT,
                     REG_LINK_REPLAY_TIMEOUT, REG_PAGE_POLICY, REG_QOS_MAP, REG_REF_CTRL, REG_RETIRE, REG_STATUS,
                     REG_TIMING_B, REG_TIMING_SELECT, REG_WATERMARK, RESULT_ABORTED, RESULT_APPLIED, RESULT_NONE,
                     STATUS_COMMIT_BUSY, STATUS_INIT_DONE, Settings, Testbench, TestFailure, report_figure)
@@ -1686,13 +1686,19 @@ def above_capacity(rng, capacity, count):
             for _ in range(count)]
 
 
+# Four tCK above the reset CWL. Past 38 a WR's data would meet that of a RD to the other rank
+# T_WTR_RANK after it.
+CWL_COMMITTED = 38
+
+
 @cocotb.test()
 async def commit_every_group(dut):
     """One commit of every group on both sub-channels under the 2:1 mix: set B, the 2x rate,
     open page with new water marks, a new scrub rate, the retirement of one rank, a smaller
-    capacity and a new replay timeout. It is answered 1, after which set B, the 2x rate, open
-    page and the retirement are in force while the capacity waits for the next
-    initialization. A datapath reset then applies the capacity as well."""
+    capacity, a new CWL and a new replay timeout. It is answered 1, after which set B, the 2x
+    rate, open page and the retirement are in force while the capacity and the CWL wait for the
+    next initialization. A datapath reset then applies the capacity and the CWL as well. The
+    device models place WR data at the old CWL until that reset and at the new one after it."""
     sc, rank = 1, 0
     bit = 2 * sc + rank
     tb, rng, load = await start_bench(dut, 1 / 3)
@@ -1705,6 +1711,7 @@ async def commit_every_group(dut):
     await tb.reg_write(REG_SCRUB_RATE, 1024)
     await tb.reg_write(REG_RETIRE, 1 << bit)
     await tb.reg_write(REG_CAPACITY, SMALL_CAPACITY)
+    await tb.reg_write(REG_LAT, tb.settings.cl | CWL_COMMITTED << 8)
     await tb.reg_write(REG_LINK_REPLAY_TIMEOUT, 600)
     for device in tb.devices:
         device.mode_change_to = True
@@ -1734,6 +1741,8 @@ async def commit_every_group(dut):
     await tb.wait_responses(limit_link_cycles=20000)
     for device in tb.devices:
         device.timing = TIMING_B
+        device.cwl = CWL_COMMITTED
+    tb.settings.cwl = CWL_COMMITTED
     await tb.datapath_reset("mem")
     await tb.wait_ready(limit_link_cycles=30000)
     tb.settings.map.capacity = SMALL_CAPACITY
