@@ -654,12 +654,16 @@ in which it reaches the front of the timeline and is on the PHY ports one
 cycle later.
 
 No case failed within the range of ``LAT``. B1 to B8 are risks,
-verification gaps and document errors, all open, each with the fix we
-propose and the test that must show it. B9 to B13 held, and they are kept
+verification gaps and document errors, each with the fix we proposed and
+the test that shows it. B1, B2, B4, B6 and B7 are fixed as proposed and B5 in
+part, while B3 and B8 are open and listed. B9 to B13 held, and they are kept
 because a later change to the queue could break them. On this version the
 phyif unit test passed with seeds 1 to 3, and Verilator lint of ``lmb_phyif``
 and ``lmb_top`` was clean. The top-level tests, ``make synth`` and
-``make pnr`` were not run for this review.
+``make pnr`` were not run for this review. With the fixes, the phyif and
+wdata unit tests, ``make lint``, ``make elab``, the planted faults of the
+wdata and phyif rows, ``test_phy_delay``, ``test_data`` and
+``test_reconfig::commit_every_group`` passed.
 
 .. list-table::
    :header-rows: 1
@@ -691,15 +695,19 @@ and ``lmb_top`` was clean. The top-level tests, ``make synth`` and
        cycle (4 and 5) and draws one CWL per seed (87, 111 and 83 for seeds 1
        to 3).
      - risk
-     - Proposed. ``lmb_wdata_stage`` takes ``FIRST_SEND`` from
-       ``WR_DATA_EARLIEST``, and ``a_wr_data_fixed`` is written with it.
-       ``lmb_pkg`` gains ``CWL_MIN`` (28), and ``lmb_phyif_beats`` checks at
-       elaboration that ``WR_DATA_LEAD`` + 2 is at most 2 ``CWL_MIN`` / 8
-       rounded down (7).
-     - phyif unit ``sectors_at_deadline`` (to be written), CWL 28 with BC8
-       and BL16 WRs in both tCK phases whose sectors come as late as
-       ``WR_DATA_LEAD`` allows, first sector in cycle 5, every beat checked.
-       The elaboration check in every build.
+     - Fixed as proposed. ``lmb_wdata_stage`` takes ``FIRST_SEND`` from
+       ``WR_DATA_EARLIEST``, and ``a_wr_data_fixed`` is written with it, both
+       at the same value as before. ``lmb_pkg`` gains ``CWL_MIN`` (28), and
+       ``lmb_phyif_beats`` checks at elaboration that ``WR_DATA_LEAD`` + 2 is
+       at most 2 ``CWL_MIN`` / 8 rounded down (7). A lead of 6 stops the
+       build. The phyif unit test still sends at the three cycles of the
+       WR data document.
+     - phyif unit ``sectors_at_deadline``, CWL 28 with BC8 and BL16 WRs in
+       both tCK phases whose sectors come as late as ``WR_DATA_LEAD``
+       allows, checked to include a sector in cycle 5 for each burst length
+       and phase, every beat checked. With one cycle added to the input
+       register it fails on ``a_data_in_time`` while the other phyif tests
+       pass. The elaboration check in every build.
    * - B2. The backlog path has no cycle to spare at any CWL. At the fastest
        WR rate a backlog read starts only when a sector is used up, and its
        data joins the head in the cycle in which its first beat is placed.
@@ -719,12 +727,14 @@ and ``lmb_top`` was clean. The top-level tests, ``make synth`` and
        the direct path, on which the first beat at CWL 28 comes two cycles
        after the sector can be in the window.
      - risk, document
-     - Proposed. The PHY interface document (Beat queue) says that a sector
-       from the backlog joins the head in the cycle it is needed, that this
-       rests on one cycle of RAM read latency, and that a longer read needs
-       a fourth head register. A comment at ``u_backlog`` says the same.
-     - phyif unit ``fastest_writes_every_cwl``, whose ``a_data_in_time``
-       fires at every CWL if a read cycle is added
+     - Fixed as proposed. The PHY interface document (Beat queue) says that
+       a sector from the backlog joins the head in the cycle it is needed,
+       that this rests on one cycle of RAM read latency, and that a longer
+       read needs a fourth head register. A comment at ``u_backlog`` says
+       the same.
+     - phyif unit ``fastest_writes_every_cwl`` and ``a_data_in_time``. With
+       a register added on the RAM output, ``a_head_full_first`` stops the
+       first phyif test with WRs, ``traffic_encoding_and_beats``.
    * - B3. The timing of the macro pins is not measured. ``arrival_q``
        drives ``wdata_in`` of the six macros with no logic between, and
        ``row_wr_q`` and ``row_rd_q`` drive the addresses the same way. The
@@ -740,7 +750,8 @@ and ``lmb_top`` was clean. The top-level tests, ``make synth`` and
        ``lmb_phyif`` in the physical design document is of the earlier queue
        of eight sectors in flops.
      - risk, not measured
-     - Proposed. Lay out ``lmb_phyif`` at its layout size with its six
+     - Open, listed as a known issue (PHY interface not laid out with its
+       backlog RAM). Lay out ``lmb_phyif`` at its layout size with its six
        macros before the queue is taken as done, and repair hold at the macro
        pins with a margin if they fail after detailed routing.
      - ``make pnr PNR_TOPS=lmb_phyif`` with no negative setup or hold slack at
@@ -757,13 +768,15 @@ and ``lmb_top`` was clean. The top-level tests, ``make synth`` and
        The phyif unit test itself changes ``cwl_i`` between CWLs, after the
        queue has drained.
      - risk
-     - Proposed. ``lmb_phyif_beats`` asserts that ``cl_i`` and ``cwl_i`` are
-       stable while a beat is marked in either timeline or a sector is
-       queued (``a_latency_stable``). The unit test's changes between drained
-       runs still pass it.
+     - Fixed as proposed. ``lmb_phyif_beats`` asserts that ``cl_i`` and
+       ``cwl_i`` are stable while a beat is marked in either timeline or a
+       sector is queued (``a_latency_stable``). The unit test's changes
+       between drained runs pass it, and it fires when the test changes CWL
+       without waiting for the queue to drain.
      - ``a_latency_stable`` in every phyif unit and top-level test, and
-       ``test_reconfig::commit_every_group`` with a new CWL in ``LAT`` (to
-       be added), which must stay out of force until the datapath reset
+       ``test_reconfig::commit_every_group``, which commits CWL 38 with every
+       other group. The device models place WR data at the old CWL until the
+       datapath reset and at 38 after it.
    * - B5. ``LAT`` takes any CWL from 0 to 255, while the register
        description allows 28 to 120 and says nothing of other values. The
        new queue makes ``CWL_MAX`` a hardware bound. With BL16 WRs in tCK
@@ -773,13 +786,15 @@ and ``lmb_top`` was clean. The top-level tests, ``make synth`` and
        36-cycle timeline. At CWL 136, 468 of 480 placed beats were wrong and
        the backlog count reached 40, past its 32 rows.
      - risk, specification
-     - Proposed. The register description (Latency and initialization)
-       states that a ``LAT`` write with CL above 120 or CWL outside 28 to 120
-       gets ``pslverr_o`` and leaves the shadow unchanged, and the register
-       block does so. ``lmb_phyif`` asserts the range of the active CL and
-       CWL.
-     - ``test_apb::registers`` with ``LAT`` writes below, at and above each
-       limit
+     - Fixed in part. The register description (Latency and
+       initialization) states the supported range, CL up to 120 and CWL from
+       28 to 120 tCK, and that other values are not supported.
+       ``lmb_phyif`` asserts the range of the active CL and CWL once
+       initialization is done (``a_latency_range``). The register still
+       takes any value without ``pslverr_o``, so an out-of-range ``LAT`` is
+       caught only in simulation. This is listed as a known issue.
+     - ``a_latency_range`` in every phyif unit and top-level test. No test
+       writes an out-of-range ``LAT``.
    * - B6. A reset with sectors in the backlog is not tested. In the bench,
        12 BL16 WRs at CWL 120 in tCK phase 2 were cut by a reset with 16
        sectors in the backlog, three in the head, the read row at 0 and the
@@ -793,11 +808,13 @@ and ``lmb_top`` was clean. The top-level tests, ``make synth`` and
        fastest rate puts at most two sectors in the backlog, so the suite
        does not show a reset taken with the backlog in use.
      - verification gap
-     - Proposed. A unit test of this case. The RAM rows are not cleared and
-       need not be.
-     - phyif unit ``reset_with_backlog`` (to be written), a reset while the
-       backlog holds sectors at CWL 120, then a WR in the first cycle after
-       it, every beat checked
+     - Fixed as proposed. A unit test of this case. The RAM rows are not
+       cleared and need not be.
+     - phyif unit ``reset_with_backlog``, a reset while the backlog holds at
+       least 16 sectors at CWL 120, then WRs at the fastest rate at CWL 28
+       and CWL 120 from the first cycle that initialization allows with an
+       empty table, every beat checked and no beat of the WRs before the
+       reset allowed
    * - B7. What the tests show of the queue. The phyif unit test checks
        every beat against its own CWL placement, which is independent of the
        RTL. Its peak checks in ``fastest_writes_every_cwl`` and
@@ -811,10 +828,12 @@ and ``lmb_top`` was clean. The top-level tests, ``make synth`` and
        its longest wait of 27 cycles cannot reach ``c_queue_full``. CWL 120
        and 39 to 117 run in the unit test only (a listed known issue).
      - verification gap
-     - Proposed. The test plan lists ``c_queue_full`` and a cover of a
-       backlog read whose data is placed in the cycle it joins the head.
-       ``test_phy_delay`` reports the most WR sectors between their WR on CA
-       and their last beat on ``phy_wr_en_o``.
+     - Fixed as proposed. The test plan lists ``c_queue_full`` and
+       ``c_backlog_just_in_time``, a backlog sector placed in the cycle it
+       joins the head, and ``make coverage`` checks both through ``cover``
+       evidence. ``test_phy_delay`` reports the most WR sectors between their
+       WR on CA and their last beat on ``phy_wr_en_o``, and fails if the
+       write beats on the port do not match the sectors of the WRs.
      - ``make coverage`` with both covers hit,
        ``test_phy_delay::longest_delay_data_largest_cl_and_cwl`` printing the
        figure
@@ -824,8 +843,9 @@ and ``lmb_top`` was clean. The top-level tests, ``make synth`` and
        wrapper of depth 32 in every build, on the low 32 rows of six macros
        per sub-channel, which brings the full design from 56 macros to 68.
      - document
-     - Proposed. The macro table names ``lmb_ram_1r1w`` of depth 32 in
-       ``lmb_phyif_beats``, and the sentence on smaller depths goes.
+     - Open, listed with the layout of B3. The macro table is to name
+       ``lmb_ram_1r1w`` of depth 32 in ``lmb_phyif_beats``, and the sentence
+       on smaller depths is to go.
      - none, a document change
    * - B9. BL16 WRs in tCK phase 2 every 8 tCK at CWL 120. The first three
        sectors join the head in cycles 5, 6 and 7, and from cycle 7 each
