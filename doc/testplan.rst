@@ -246,6 +246,9 @@ or its watchdog. Seeds are fixed in ``dv/tests/cases/seeds.txt``.
        of the RD data before it. The test matches the returned beats to the
        RDs on CA in order, and fails if a last beat comes later than the
        bound allows, or if at the longest delay no RD takes the whole bound.
+       It also matches the write beats on ``phy_wr_en_o`` to the sectors of
+       the WRs on CA, fails if they differ in number, and prints the most WR
+       sectors between their WR and their last beat.
        ``make test`` runs seed 1 of every ``test_phy_delay`` case, and
        ``make regress`` seeds 2 and 3 as well.
      -
@@ -520,12 +523,13 @@ power-down must also keep ``T_CPDED`` after the PDE.
      - Under the 2:1 mix, one commit of all eight groups on both
        sub-channels: set B, the 2x rate, open page and water marks 4 and 12,
        a scrub rate of 1,024, the retirement of rank 0 of sub-channel 1, a
-       capacity of 32 GB and a replay timeout of 600. It must be answered 1
-       with the rank in self-refresh and every awake rank in the 2x mode, the
-       traffic must show set B and open page, and reads between 32 GB and
-       128 GB must still be served. After a memory-domain reset the same
-       reads must get status 4 and the rest must still apply.
-     -
+       capacity of 32 GB, CWL 38 and a replay timeout of 600. It must be
+       answered 1 with the rank in self-refresh and every awake rank in the
+       2x mode, the traffic must show set B and open page, and reads between
+       32 GB and 128 GB must still be served. After a memory-domain reset the
+       same reads must get status 4 and the rest must still apply. The device
+       models take WR data at CWL 34 until that reset and at 38 after it.
+     - B4
    * - ``commit_link_reset``
      - With set B and open page in the shadows, a ``COMMIT`` write while
        ``rst_link_ni`` is held low. After the reset the commit must be
