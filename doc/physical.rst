@@ -111,14 +111,16 @@ The RAM wrappers in ``rtl/common`` map onto these macros.
 Macro                    Ports        Used by
 ======================== ============ ====================================================
 ``fakeram7_64x256``      1RW          ``lmb_ram_sp`` in ``lmb_wdata`` and ``lmb_link_tx``
-``fakeregfile_64x64``    1R1W         ``lmb_ram_1r1w`` of depth 64
+``fakeregfile_64x64``    1R1W         ``lmb_ram_1r1w`` of depth 64 or less
 ``fakeregfile_128x64``   1R1W         ``lmb_ram_1r1w`` of depth 128
 ======================== ============ ====================================================
 
 The wrappers of depth 64 and 128 are instantiated in ``lmb_link_rxbuf`` and
-``lmb_rdret_reasm``. A wrapper of a smaller depth, which only the reduced
-builds of `Layout`_ and `Gate-level checks`_ have, uses the low rows of a
-64-row macro. Note that the platform's Verilog stubs of the register
+``lmb_rdret_reasm``. A wrapper of a smaller depth uses the low rows of a
+64-row macro. The backlog of the beat queue in ``lmb_phyif_beats`` is such a
+wrapper of depth 32 in every build, six macros wide per sub-channel, and the
+reduced builds of `Layout`_ and `Gate-level checks`_ have more of them. With
+the backlog the full design has 68 macros. Note that the platform's Verilog stubs of the register
 files name their pins differently from the LEF and Liberty views, so synthesis
 reads ``syn/macros_bb.v`` instead. The flow also blackboxes every cell of
 ``ADDITIONAL_LIBS``.
