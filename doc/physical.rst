@@ -118,9 +118,9 @@ Macro                    Ports        Used by
 The wrappers of depth 64 and 128 are instantiated in ``lmb_link_rxbuf`` and
 ``lmb_rdret_reasm``. A wrapper of a smaller depth uses the low rows of a
 64-row macro. The backlog of the beat queue in ``lmb_phyif_beats`` is such a
-wrapper of depth 32 in every build, six macros wide per sub-channel, and the
-reduced builds of `Layout`_ and `Gate-level checks`_ have more of them. With
-the backlog the full design has 68 macros. Note that the platform's Verilog stubs of the register
+wrapper of depth 32 in every build, six macros wide per sub-channel, so it
+adds twelve macros to the full design. The reduced builds of `Layout`_ and
+`Gate-level checks`_ have more wrappers of a smaller depth. Note that the platform's Verilog stubs of the register
 files name their pins differently from the LEF and Liberty views, so synthesis
 reads ``syn/macros_bb.v`` instead. The flow also blackboxes every cell of
 ``ADDITIONAL_LIBS``.
