@@ -817,8 +817,15 @@ and every other beat corrected, and a response with status OK must carry
 exactly the model's data. RD bursts
 left unmatched were scrub reads. When scrub and the host read one burst in
 the same window and saw different outcomes, the model cannot tell which read
-was the host's, so the counters are then checked against a range. The seeds
-are in ``dv/tests/cases/maint_seeds.txt``.
+was the host's, so the counters are then checked against a range. A read
+forwarded from a scrub's write-back slot can also find that scrub's RD in its
+window, when scrub read the block after the read was sent and the write-back
+was admitted before it. A write slot serves a read only when it holds every
+sector of the read and issues its last WR after the read is admitted, so a
+read whose sectors were all written again after it was sent may have counted
+nothing, and its burst may count as a scrub event instead. The counters are
+held to a range for such a read as well. The seeds are in
+``dv/tests/cases/maint_seeds.txt``.
 
 .. list-table::
    :header-rows: 1

@@ -240,6 +240,61 @@ def test_ecc_ledger_host_and_scrub():
     assert burst.tck == 250 and uncorrectable
 
 
+def test_ecc_ledger_read_forwarded_from_write_back():
+    from lmb_ddr5 import ReadBurst, WriteBurst
+    from lmb_format import RESP_DATA, STATUS_OK
+    from lmb_ref import AddressMap, EccLedger, Expected, bursts_of
+
+    amap = AddressMap()
+    devices = [MaintSubChannel(sc, TIMING) for sc in range(2)]
+    now = [0]
+    ledger = EccLedger(amap, devices, lambda: now[0])
+    data = bytes(range(64))
+
+    def served(unit, tck, flips):
+        sc, key, _ = bursts_of(amap, unit, 64)[0]
+        burst = ReadBurst(tck, *key)
+        for beat in range(16):
+            value = ecc_encode(int.from_bytes(data[4 * beat:4 * beat + 4], "little"))
+            for bit in flips.get(beat, ()):
+                value ^= 1 << bit
+            burst.values[key[4] + beat] = value
+        devices[sc].read_log.append(burst)
+        return sc, key
+
+    def written(sc, key, tck):
+        devices[sc].write_log.append(WriteBurst(tck, *key))
+
+    # Scrub reads the block with a corrected beat while the host read is on its way, and the
+    # host read is admitted after the write-back and forwarded from it, so the only RD in
+    # its window is the scrub's. The write-back's WR comes after the response.
+    sc, key = served(0x100, 620, {3: [5]})
+    expected = Expected(1, RESP_DATA, STATUS_OK, 1, data=data, address=0x100, sent_tck=600)
+    now[0] = 700
+    assert ledger.expect(expected, {"rid": 1, "status": STATUS_OK}, data) == []
+    assert ledger.host_counts() == ([1, 1], [0, 0])
+    written(sc, key, 760)
+    assert ledger.host_counts() == ([0, 1], [0, 0])
+    assert ledger.scrub_events() == {"ce": (0, 1), "ue": (0, 0)}
+    assert [burst.tck for burst in ledger.uncertain_bursts()] == [620]
+
+    # a block last written before the read was sent was read from DRAM by the host
+    sc, key = served(0x200, 930, {9: [2]})
+    written(sc, key, 880)
+    expected = Expected(2, RESP_DATA, STATUS_OK, 1, data=data, address=0x200, sent_tck=900)
+    now[0] = 1000
+    assert ledger.expect(expected, {"rid": 2, "status": STATUS_OK}, data) == []
+    assert ledger.host_counts() == ([1, 2], [0, 0])
+
+    # a write of one sector after the read cannot have served both
+    sc, key = served(0x300, 1130, {0: [7]})
+    written(sc, (*key[:4], key[4] + 8, False), 1150)
+    expected = Expected(3, RESP_DATA, STATUS_OK, 1, data=data, address=0x300, sent_tck=1100)
+    now[0] = 1200
+    assert ledger.expect(expected, {"rid": 3, "status": STATUS_OK}, data) == []
+    assert ledger.host_counts() == ([2, 3], [0, 0])
+
+
 def test_mode_change_needs_every_index_paid():
     # 2x from the start, rank 0 pays indices 0 to 2 only, then changes to 1x
     one_x = {"address": 4, "operand": 0}

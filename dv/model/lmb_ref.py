@@ -466,7 +466,13 @@ class EccLedger:
     and its response. No RD means it was served from the write buffer. A burst that the
     DRAM served twice in that window was also read by scrub; if the two reads differ in
     their outcome the read is ambiguous, and the counters are held to a range. Every RD
-    left unmatched once the host is idle was a scrub read."""
+    left unmatched once the host is idle was a scrub read.
+
+    A read that a write slot served can still find one RD of its burst in its window, that
+    of a scrub read of the block whose write-back slot the read was then forwarded from
+    (interface specification, Scrub and host traffic). The ports do not show which, so a
+    read whose sectors were all written at or after it was sent may have counted nothing,
+    and its matched bursts may have been scrub reads."""
 
     def __init__(self, address_map, devices, clock):
         self.map = address_map
@@ -484,6 +490,9 @@ class EccLedger:
         self.checked_beats = 0
         # corrected beats of unambiguous host reads by flipped part and by sector outcome
         self.corrected_sites = {}
+        # sent tck, sectors as (sc, key, unit), lower counts and matched bursts of every host
+        # read with an ECC event
+        self.event_reads = []
 
     def catch_up(self):
         for sc, device in enumerate(self.devices):
@@ -513,7 +522,10 @@ class EccLedger:
         poison_certain = False
         raw_options = {}
         ce_low = ce_high = ue_low = ue_high = 0
+        placed = []
+        claimed = []
         for sc, key, sectors in bursts_of(self.map, expected.address, len(expected.data)):
+            placed += [(sc, key, sector) for sector in sectors]
             found = self.candidates(sc, key, since, now)
             if not found:
                 continue
@@ -543,12 +555,15 @@ class EccLedger:
                     self.note_sites(burst, key, sectors)
                 if len(shapes) == 1 and burst is found[0] and (corrected or bad):
                     self.host_events.append((burst.tck, sc, burst, bad > 0))
+                    claimed.append(burst)
             ce_low += min(ce_per)
             ce_high += max(ce_per)
             ue_low += min(ue_per)
             ue_high += max(ue_per)
             poison_possible |= max(ue_per) > 0
             poison_certain |= min(ue_per) > 0
+        if ce_high or ue_high:
+            self.event_reads.append((since, placed, (ce_low, ue_low), claimed))
         self.host_ce[0] += ce_low
         self.host_ce[1] += ce_high
         self.host_ue[0] += ue_low
@@ -573,6 +588,42 @@ class EccLedger:
         if data is not None:
             self.checked_beats += len(data) // 4
         return errors
+
+    def last_writes(self):
+        """Tck of the last WR of every sector written, by (sc, rank, bank group, bank, row,
+        first column)."""
+        last = {}
+        for sc, device in enumerate(self.devices):
+            for burst in device.write_log:
+                for first in range(burst.base, burst.base + (16 if burst.burst16 else 8), 8):
+                    place = (sc, burst.rank, burst.bank_group, burst.bank, burst.row, first)
+                    last[place] = max(last.get(place, burst.tck), burst.tck)
+        return last
+
+    def perhaps_forwarded(self):
+        """(lower counts, matched bursts) of the host reads with an event that a write slot
+        could have served whole. Such a slot holds every sector of the read and issues its last
+        WR after the read is admitted, so each sector was written again after the read was sent."""
+        last = self.last_writes()
+        reads = []
+        for since, placed, counts, claimed in self.event_reads:
+            if all(last.get((sc, *key[:4], sector_columns(key, sector)[0]), -1) >= since
+                   for sc, key, sector in placed):
+                reads.append((counts, claimed))
+        return reads
+
+    def host_counts(self):
+        """Ranges of ERR_ECC_CE and ERR_ECC_UE, from none for a read that may have been
+        forwarded."""
+        ce, ue = list(self.host_ce), list(self.host_ue)
+        for (ce_low, ue_low), _ in self.perhaps_forwarded():
+            ce[0] -= ce_low
+            ue[0] -= ue_low
+        return ce, ue
+
+    def uncertain_bursts(self):
+        """Bursts matched to a host read that were perhaps scrub reads."""
+        return [burst for _, claimed in self.perhaps_forwarded() for burst in claimed]
 
     def note_sites(self, burst, key, sectors):
         for sector in sectors:
@@ -605,14 +656,16 @@ class EccLedger:
         return "ce" if ECC_CORRECTED in outcomes else None
 
     def scrub_events(self):
-        """Ranges of scrub CE and UE events. One burst of each ambiguous set was the host's."""
+        """Ranges of scrub CE and UE events. One burst of each ambiguous set was the host's,
+        and a burst matched to a read that was perhaps forwarded may have been a scrub read."""
         bursts = [burst for per_sc in self.scrub_bursts() for burst in per_sc]
         ranges = {}
         for kind in ("ce", "ue"):
             total = sum(1 for burst in bursts if self.scrub_kind(burst) == kind)
             every = sum(1 for group in self.ambiguous_sets if all(self.scrub_kind(b) == kind for b in group))
             some = sum(1 for group in self.ambiguous_sets if any(self.scrub_kind(b) == kind for b in group))
-            ranges[kind] = (total - some, total - every)
+            perhaps = sum(1 for burst in self.uncertain_bursts() if self.scrub_kind(burst) == kind)
+            ranges[kind] = (total - some, total - every + perhaps)
         return ranges
 
     def last_scrub_event(self):

@@ -129,11 +129,13 @@ async def settled(tb, addresses, quiet=500, limit=20000):
 
 async def check_counters(tb, ledger):
     ce, ue, log = await settled(tb, (REG_ERR_ECC_CE, REG_ERR_ECC_UE, REG_LOG_ECC_ADDR))
-    low, high = ledger.host_ce
+    (low, high), ue_range = ledger.host_counts()
     sites = ", ".join(f"{part} bit in a {sector} sector: {count}"
                       for (part, sector), count in sorted(ledger.corrected_sites.items()))
-    assert low <= ce <= high, f"ERR_ECC_CE {ce}, the model expects {low} to {high} ({sites})"
-    low, high = ledger.host_ue
+    forwarded = len(ledger.perhaps_forwarded())
+    assert low <= ce <= high, f"ERR_ECC_CE {ce}, the model expects {low} to {high} ({sites}, " \
+                              f"{forwarded} reads with an event perhaps forwarded)"
+    low, high = ue_range
     assert low <= ue <= high, f"ERR_ECC_UE {ue}, the model expects {low} to {high}"
     problem = log_problem(ledger, log)
     assert problem is None, problem
@@ -145,8 +147,10 @@ def log_problem(ledger, log):
     last = ledger.last_host_event()
     if last is not None:
         sc, burst, uncorrectable = last
-        # an ambiguous read after it may have been the last host event instead
+        # an ambiguous read after it may have been the last host event instead, and a burst
+        # matched to a read that was perhaps forwarded may have been a scrub read
         later = [group for group in ledger.ambiguous_sets if max(b.tck for b in group) >= burst.tck]
+        later += [other for other in ledger.uncertain_bursts() if other.tck >= burst.tck]
         # Bursts of the two sub-channels read less than a memory cycle apart end in the same
         # memory cycle, and the block takes them as simultaneous, so either may be logged last
         last_events = [(sc, burst, uncorrectable)] + [
@@ -178,6 +182,7 @@ async def check_scrub(tb, ledger):
     if last is not None:
         sc, burst, kind = last
         later = [group for group in ledger.ambiguous_sets if max(b.tck for b in group) >= burst.tck]
+        later += [other for other in ledger.uncertain_bursts() if other.tck >= burst.tck]
         if not later:
             log = await tb.reg_read(REG_LOG_SCRUB_ADDR)
             want = log_word(sc, burst.rank, burst.bank_group, burst.bank, burst.row, kind == "ue")

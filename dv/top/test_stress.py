@@ -505,6 +505,7 @@ async def stress(dut):
            f"retired_answers={len(tb.host.model.retired_answers)} window_answers={windows} faults={load.faults} "
            f"injected_blocks={len(injector.flipped)} poisoned={ledger.poisoned} host_ce={ce} host_ue={ue} "
            f"scrub_ce={scrub_ce} scrub_ue={scrub_ue} ambiguous={ledger.ambiguous} "
+           f"perhaps_forwarded={len(ledger.perhaps_forwarded())} "
            f"link_crc={link_counts['ERR_LINK_CRC'][0]} commands={counts} power={power_events} "
            f"mem_cycles={tb.mem_cycle}")
     assert not problems, "; ".join(problems)
