@@ -821,9 +821,10 @@ was the host's, so the counters are then checked against a range. A read
 forwarded from a scrub's write-back slot can also find that scrub's RD in its
 window, when scrub read the block after the read was sent and the write-back
 was admitted before it. A write slot serves a read only when it holds every
-sector of the read and issues its last WR after the read is admitted, so a
-read whose sectors were all written again after it was sent may have counted
-nothing, and its burst may count as a scrub event instead. The counters are
+sector of the read and issues its last WR after the read is admitted, and a
+scrub read is BL16. A read matched to BL16 bursts whose sectors were all
+written again after it was sent may therefore have counted nothing, and its
+bursts may count as scrub events instead. The counters are
 held to a range for such a read as well. The seeds are in
 ``dv/tests/cases/maint_seeds.txt``.
 

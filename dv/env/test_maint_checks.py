@@ -294,6 +294,18 @@ def test_ecc_ledger_read_forwarded_from_write_back():
     assert ledger.expect(expected, {"rid": 3, "status": STATUS_OK}, data) == []
     assert ledger.host_counts() == ([2, 3], [0, 0])
 
+    # scrub reads are BL16, so the BL8 RD of a 32-byte read was the host's own
+    sc, key, _ = bursts_of(amap, 0x400, 32)[0]
+    burst = ReadBurst(1330, *key)
+    for beat in range(8):
+        burst.values[key[4] + beat] = ecc_encode(beat) ^ (1 << 4 if beat == 6 else 0)
+    devices[sc].read_log.append(burst)
+    written(sc, key, 1350)
+    expected = Expected(4, RESP_DATA, STATUS_OK, 1, data=bytes(range(0, 32)), address=0x400, sent_tck=1300)
+    now[0] = 1400
+    ledger.expect(expected, {"rid": 4, "status": STATUS_OK}, None)
+    assert ledger.host_counts() == ([3, 4], [0, 0])
+
 
 def test_mode_change_needs_every_index_paid():
     # 2x from the start, rank 0 pays indices 0 to 2 only, then changes to 1x

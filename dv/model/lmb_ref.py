@@ -490,8 +490,8 @@ class EccLedger:
         self.checked_beats = 0
         # corrected beats of unambiguous host reads by flipped part and by sector outcome
         self.corrected_sites = {}
-        # sent tck, sectors as (sc, key, unit), lower counts and matched bursts of every host
-        # read with an ECC event
+        # sent tck, sectors as (sc, key, unit), lower counts, matched bursts and the bursts
+        # taken as the host's of every host read with an ECC event
         self.event_reads = []
 
     def catch_up(self):
@@ -523,12 +523,14 @@ class EccLedger:
         raw_options = {}
         ce_low = ce_high = ue_low = ue_high = 0
         placed = []
+        matched = []
         claimed = []
         for sc, key, sectors in bursts_of(self.map, expected.address, len(expected.data)):
             placed += [(sc, key, sector) for sector in sectors]
             found = self.candidates(sc, key, since, now)
             if not found:
                 continue
+            matched += found
             shapes = {tuple(ecc_decode(b.values[c])[1] for c in sorted(b.values)) for b in found}
             if len(shapes) > 1:
                 self.ambiguous += 1
@@ -563,7 +565,7 @@ class EccLedger:
             poison_possible |= max(ue_per) > 0
             poison_certain |= min(ue_per) > 0
         if ce_high or ue_high:
-            self.event_reads.append((since, placed, (ce_low, ue_low), claimed))
+            self.event_reads.append((since, placed, (ce_low, ue_low), matched, claimed))
         self.host_ce[0] += ce_low
         self.host_ce[1] += ce_high
         self.host_ue[0] += ue_low
@@ -601,14 +603,16 @@ class EccLedger:
         return last
 
     def perhaps_forwarded(self):
-        """(lower counts, matched bursts) of the host reads with an event that a write slot
-        could have served whole. Such a slot holds every sector of the read and issues its last
-        WR after the read is admitted, so each sector was written again after the read was sent."""
+        """(lower counts, bursts taken as the host's) of the host reads with an event that a
+        write slot could have served whole while scrub read their bursts. Such a slot holds
+        every sector of the read and issues its last WR after the read is admitted, so each
+        sector was written again after the read was sent, and scrub reads are BL16."""
         last = self.last_writes()
         reads = []
-        for since, placed, counts, claimed in self.event_reads:
-            if all(last.get((sc, *key[:4], sector_columns(key, sector)[0]), -1) >= since
-                   for sc, key, sector in placed):
+        for since, placed, counts, matched, claimed in self.event_reads:
+            if all(burst.burst16 for burst in matched) and all(
+                    last.get((sc, *key[:4], sector_columns(key, sector)[0]), -1) >= since
+                    for sc, key, sector in placed):
                 reads.append((counts, claimed))
         return reads
 

@@ -251,7 +251,7 @@ built or a weakness that was found, with its reason.
 | Scrub hold checked on two timing sets only | The hold that keeps a scrub RD to `SCRUB_RATE` after the previous one is checked in the admission unit test and by `make test` at the top level, with scrub alone and beside host reads and writes. At the reset timing `test_scrub` runs it under the closed page policy (scrub_walk, scrub_closed_host), the open one (scrub_open_walk, scrub_open_host, scrub_open_rate) and the idle-timeout one (scrub_idle_walk with an idle time of 160 memory cycles, scrub_idle_host with 70). scrub_slow_walk and scrub_slow_host run the open policy on the slower set of `test_data` with `T_RFC1` of 902 tCK, CL 40 and CWL 38. No other timing set, and no other policy on the slower set, is run. scrub_bandwidth_read, scrub_bandwidth_mix and the stress seeds run scrub beside traffic but do not check its spacing. The idle-timeout tests hold the precharge to no latest time, because the register description gives none. From the commit timing of the interface specification, a new rate applies 8 to 30 memory cycles after its `COMMIT` write, a window longer than the 18 cycles between a scrub's take and its RD, so no test is sure to apply one to a scrub read that is already queued. |
 | ECC counts follow the responses | An event reaches its counter up to 64 register clock cycles after the last beat of its burst, so a count read right after a response can still be short. The tests read the counters once two reads agree. |
 | ECC log order within a memory cycle | Sectors of the two sub-channels decoded in the same memory cycle are logged in sub-channel order, so `LOG_ECC_ADDR` can name a burst of sub-channel 1 whose RD was 2 tCK earlier than the sub-channel 0 burst decoded beside it. The host ECC check of `test_ecc_random` accepts either burst of such a pair (seed 107 had one). |
-| ECC counts of a read perhaps forwarded are a range | A host read admitted after a scrub's write-back is forwarded from that slot and counts nothing, while the scrub's RD of its burst falls in the read's window (`test_stress` seed 207 had one, and `ERR_ECC_CE` read one below the count that took the RD as the host's). The ports do not show whose RD it was, so the reference model holds the host counters to a range from none for every read with an event whose sectors were all written again after it was sent, lets the scrub counters take its burst, and skips the log checks when such a burst is the latest. In seeds 201, 202 and 207 this widened one, one and four reads. A scrub RD with an uncorrectable beat matched to a read forwarded from a host write slot would still be reported as a missing poison. |
+| ECC counts of a read perhaps forwarded are a range | A host read admitted after a scrub's write-back is forwarded from that slot and counts nothing, while the scrub's RD of its burst falls in the read's window (`test_stress` seed 207 had one, and `ERR_ECC_CE` read one below the count that took the RD as the host's). The ports do not show whose RD it was, so the reference model holds the host counters to a range from none for every read with an event, matched to BL16 bursts only, whose sectors were all written again after it was sent. The scrub counters may then take its burst, and the log checks are skipped when such a burst is the latest. Over the eight `test_stress` seeds of `make regress` this widened none to seven reads per seed (two in seed 207). A scrub RD with an uncorrectable beat matched to a read forwarded from a host write slot would still be reported as a missing poison. |
 | Commit time-out shown only through settings | Traffic cannot hold a rank, so `test_reconfig` commit_timeout_rate, commit_timeout_retire and commit_timeout_register_reset provoke the time-out with T_RFC as long as tREFI and `COMMIT_WAIT` at 3,000 memory cycles. The reset value of 65,536 is only read back. |
 | Latency behind maintenance judged with the held time excluded | `test_perf` latency judges every trial, and a trial whose read met a refresh or a wake-up has the time its rank was held excluded as the interface specification (Latency) states. That time is excluded as a whole, including the part of the read's own path through the block that overlaps it, so a slow restart after a refresh would be hidden unless it cost more than about 26 link cycles. Few trials meet a refresh (2 of 48 in the `make test` of the `.ci/run` of 22 December 01:21 UTC), and none meets a wake-up, because power-down is off in `test_perf`. The held-time rules for wake-ups are checked only by `test_perf_rules`. |
 | Commit figure is an upper bound | Neither event of the specification's commit count is visible at the ports, so `commit_latency` counts from the COMMIT write to the first command only the new set allows, or COMMIT_DONE if that is sooner. |
