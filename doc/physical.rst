@@ -454,70 +454,70 @@ synthesized netlist, from the flow's own synthesis with the defines
 ``PNR_TOPS`` at its layout size like ``make pnr``, runs the flow up to the
 Yosys netlist in ``build/pnr_cells``, and prints the standard cells and macros
 of the whole unit. A missing report, or one whose totals do not add up, fails
-the unit. The counts of ``lmb_rdret``, ``lmb_pktdec``, ``lmb_phyif`` and
-``lmb_cfg`` were measured with it, one unit at a time (for example ``make
-pnr-cells PNR_TOPS=lmb_rdret``). The other layout-size counts come from the
-synthesis step of earlier ``make pnr`` runs and were not measured again.
+the unit. Every count at layout size in the table comes from one ``make
+pnr-cells`` of all eleven units, on a source copy taken at
+2026-12-22 03:42:21 UTC, which holds the RTL of this version. The counts at
+full size are the cells of each block inside ``lmb_top`` in `Whole design`_,
+from the copy of 2026-12-21 17:34:02 UTC, with the buffers of the electrical
+repair. ``lmb_pktdec``, ``lmb_rdret``, ``lmb_cfg`` and ``lmb_phyif`` changed
+after that copy.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 14 42 14
+   :widths: 16 14 42 18
 
    * - Unit
-     - Cells, full size
+     - Cells in ``lmb_top``
      - Defines for layout
      - Cells, layout size
    * - ``lmb_queues``
-     - 440,947
+     - 394,041
      - ``SUBCHANNELS=1``, ``SLOTS=8``, ``BANK_GROUPS=2``, ``WDATA_BITS=256``
      - 34,460
    * - ``lmb_timing``
-     - 180,237
+     - 318,288
      - ``SUBCHANNELS=1``, ``BANK_GROUPS=2``
-     - 31,323
+     - 53,797
    * - ``lmb_sched``
-     - 188,039
+     - 315,296
      - ``SUBCHANNELS=1``, ``SLOTS=16``, ``BANK_GROUPS=2``
-     - 15,323
-   * - ``lmb_admit``
-     - 93,378
-     - ``SLOTS=16``, ``BANK_GROUPS=2``
-     - 31,987
-   * - ``lmb_cfg``
-     - 85,632
-     - ``SUBCHANNELS=1``, ``SLOTS=16``, ``INIT_ENTRIES=8``
-     - 44,457
+     - 18,622
    * - ``lmb_rdret``
-     - 158,658
+     - 157,978
      - ``SUBCHANNELS=1``, ``SLOTS=8``, ``CAPTURE_DEPTH=32``
-     - 79,269
+     - 79,553 and 32 macros
+   * - ``lmb_admit``
+     - 93,923
+     - ``SLOTS=16``, ``BANK_GROUPS=2``
+     - 32,159
+   * - ``lmb_cfg``
+     - 84,634
+     - ``SUBCHANNELS=1``, ``SLOTS=16``, ``INIT_ENTRIES=8``
+     - 43,857
    * - ``lmb_pktdec``
-     - 77,413
+     - 76,826
      - ``READ_LANES=2``
-     - 58,272
+     - 58,251
    * - ``lmb_phyif``
-     - 52,967
+     - 52,594
      - ``SUBCHANNELS=1``, ``INIT_ENTRIES=8``
-     - 26,936
-   * - ``lmb_wdata``
-     - 32,051
-     - none
-     - 32,051
+     - 18,992 and 6 macros
    * - ``lmb_link``
-     - 31,437
+     - 36,709
      - none
-     - 31,437
+     - 30,975 and 16 macros
+   * - ``lmb_wdata``
+     - 32,182
+     - none
+     - 32,043 and 8 macros
    * - ``lmb_refresh``
-     - 11,493
+     - 12,507
      - none
-     - 11,493
+     - 12,791
 
-The full-size counts of ``lmb_rdret``, ``lmb_pktdec``, ``lmb_link`` and
-``lmb_refresh`` come from ``make synth`` of this version, those of
-``lmb_timing`` and ``lmb_wdata`` from the re-timed units above, and the others
-from the whole-design run. The write-data crossing of the queues is narrowed
-to 256 bits, because its two 512-bit FIFOs alone hold 24,000 of the 61,092
-cells that the other three defines leave.
+The write-data crossing of the queues is narrowed to 256 bits, because its
+two 512-bit FIFOs alone hold 24,000 of the 61,092 cells that the other three
+defines left on earlier sources.
 
 A reduced layout places and routes the same logic at a smaller fan-out, so it
 does not show every full-size problem. For example, each limit bit of
@@ -557,14 +557,15 @@ on the changed RTL.
   and a build with one sub-channel drops the targets of the other.
 
 Each reduced build lints clean with Verilator ``-Wall`` and slang.
-``lmb_phyif`` comes to 26,936 cells at layout size, about half its full size
-and well within the range of the small units. ``lmb_cfg`` stays a little
-above 40,000 cells. Its bank-group map registers are written out for three
+``lmb_phyif`` comes to 18,992 cells and 6 macros at layout size, since the
+backlog of its beat queue is a RAM. ``lmb_cfg`` stays a little above 40,000
+cells. Its bank-group map registers are written out for three
 bank-group bits, and ``BANK_GROUPS`` is not available to it.
 
 ``lmb_rdret`` and ``lmb_pktdec`` stay well above 40,000 cells. The table gives
-their parts at layout size, from the module counts of the same
-``synth_stat.txt``. Small modules are merged into their parent there, so the
+their parts at layout size, from the module counts of the ``synth_stat.txt``
+of an earlier ``make pnr-cells`` run (sources of 21 December, 79,269 and
+58,272 cells in all, before the last changes to both units). Small modules are merged into their parent there, so the
 rest of ``lmb_rdret`` holds the tag-information, completion and freed-tag
 crossings, the scrub check, the ECC events and the tie cells of the RAM
 wrappers. The 32 register-file macros of the sector banks come on top of the
@@ -611,10 +612,12 @@ own, the 32-entry queue holds the 32 RDs unanswered at the ports
 (``test_rdret_layout_at_depth``). The RD queue had needed one entry more,
 because a full queue did not take a RD in the cycle that freed an entry.
 
-Neither unit has been laid out at these counts. ``lmb_rdret`` is above the
-60,000 cells that took 18 GB, and ``lmb_pktdec`` just below. A smaller top
-for each, such as the link-domain half of ``lmb_rdret`` (reassembly and
-packer, 38,568 cells), has not been tried.
+Neither unit has been laid out at these counts. ``lmb_timing`` at 53,797
+cells routed with a peak of 16.4 GB at six flow threads (see `Layout
+results`_), so ``lmb_pktdec`` at 58,251 is within reach of a run that has the
+machine to itself, while ``lmb_rdret`` at 79,553 is not. A smaller top for
+each, such as the link-domain half of ``lmb_rdret`` (reassembly and packer,
+38,568 cells on the earlier sources), has not been tried.
 
 Every unit uses a core utilization of 40 % and a placement density of 0.55,
 unless it has its own ``CORE_UTILIZATION.<top>`` or ``PLACE_DENSITY.<top>``
@@ -637,9 +640,12 @@ Hold is repaired by the flow itself. The clock tree step runs
 ``repair_timing`` for setup and hold once the tree is built, and the global
 route step runs it again with the parasitics of the global route.
 ``syn/config.mk`` sets neither ``SKIP_CTS_REPAIR_TIMING`` nor
-``SKIP_INCREMENTAL_REPAIR``, and ``HOLD_SLACK_MARGIN`` keeps its default of 0,
-so hold is repaired up to zero slack at both corners. In the full-size layout
-of ``lmb_link`` this repair ran and failed, as described in `Layout results`_.
+``SKIP_INCREMENTAL_REPAIR``, and ``HOLD_SLACK_MARGIN`` is 0, its default, for
+every unit but ``lmb_link``, so hold is repaired up to zero slack at both
+corners. In the full-size layout of ``lmb_link`` this repair ran and one path
+failed after detailed routing, as described in `Layout results`_. That unit
+now repairs hold up to 50 ps (``HOLD_SLACK_MARGIN.lmb_link``), and has not
+been laid out with it.
 
 Layout results
 --------------
@@ -671,19 +677,32 @@ as it was.
      - Setup BC
      - Hold WC
      - Hold BC
-   * - ``lmb_link``
-     - full
-     - 38,237
-     - 16
-     - 11,678
-     - 37,865
+   * - ``lmb_timing``
+     - SUBCHANNELS=1 BANK_GROUPS=2
+     - 61,171
+     - 0
+     - 6,815
+     - 59,536
      - 0
      - 0
-     - ``clk_link_i``
-     - 219.5
-     - 738.9
-     - 27.1
-     - -39.0
+     - ``clk_mem_i``
+     - 53.7
+     - 727.6
+     - 19.6
+     - 4.8
+   * - ``lmb_sched``
+     - SUBCHANNELS=1 SLOTS=16 BANK_GROUPS=2
+     - 25,937
+     - 0
+     - 2,588
+     - 26,109
+     - 0
+     - 0
+     - ``clk_mem_i``
+     - 87.9
+     - 393.4
+     - 16.9
+     - 6.5
    * - ``lmb_phyif``
      - SUBCHANNELS=1 INIT_ENTRIES=8
      - 30,216
@@ -697,6 +716,19 @@ as it was.
      - 766.9
      - 11.3
      - 1.4
+   * - ``lmb_link``
+     - full
+     - 38,237
+     - 16
+     - 11,678
+     - 37,865
+     - 0
+     - 0
+     - ``clk_link_i``
+     - 219.5
+     - 738.9
+     - 27.1
+     - -39.0
    * - ``lmb_refresh``
      - full
      - 15,069
@@ -711,20 +743,48 @@ as it was.
      - 15.4
      - 4.9
 
-Source copies: 2026-12-21 22:26:19 UTC, 2026-12-21 23:21:50 UTC, 2026-12-22 00:51:29 UTC.
+Source copies: 2026-12-21 22:26:19 UTC, 2026-12-21 23:21:50 UTC, 2026-12-22 00:51:29 UTC, 2026-12-22 01:58:46 UTC, 2026-12-22 02:53:18 UTC.
 
 .. End of the table generated by scripts/pnr_table.py
 
 The rows come from ``make pnr`` runs of 21 and 22 December 2026, one unit at
 a time (``make pnr PNR_TOPS=<unit>``) with each unit in a work folder of its
 own, on a machine shared with CI runs, syntheses and gate-level runs. The
-table was written with ``scripts/pnr_table.py`` given the three folders.
+table was written with ``scripts/pnr_table.py`` given those folders. The runs
+of ``lmb_sched`` and ``lmb_timing`` (copies of 22 December, 01:58:46 and
+02:53:18 UTC) gave the flow six threads (``make pnr NUM_CORES=6``), the
+earlier ones two. The RTL of every laid-out unit other than ``lmb_phyif`` is
+that of this version, because the later changes to ``lmb_pkg``,
+``lmb_fifo`` and ``lmb_ram_1r1w`` only add constants, a parameter whose
+default keeps the old logic, and a lint comment. The ``lmb_phyif`` row is of
+the beat queue before its backlog RAM.
+
+``lmb_sched`` was laid out at its layout size (one sub-channel, 16 slots, two
+bank groups) in 50 minutes, with a peak of 14.7 GB, most of it in detailed
+routing, which took 25 minutes. It ended with every net routed, no DRC
+violation and positive slack at both corners. Its core utilization of 10 %
+leaves room for its pins, so the die is large for its cells, and tap cells
+make up most of the instances of the final report. The worst setup path
+(+87.9 ps at WC) runs from the maintenance offer ``maint_i`` into the command
+register of the issue stage, and the worst hold path (+6.5 ps at BC) from
+``rst_ni`` to a reset pin.
+
+``lmb_timing`` was laid out at its layout size (one sub-channel, two bank
+groups, 53,797 cells from synthesis) in 46 minutes, with a peak of 16.4 GB.
+It ended with every net routed, no DRC violation and positive slack at both
+corners. Its worst setup path (+53.7 ps at WC) runs from a timing limit of
+``cfg_i`` into the registered close flags of a bank group, a port with the
+30 % input delay, and its worst path between two registers has +809.8 ps.
+The worst hold path (+4.8 ps at BC) runs from ``ref_2x_i`` into its register.
 
 ``lmb_phyif`` was laid out at its layout size (one sub-channel, eight
 initialization entries) in 52 minutes, with a peak of 9.3 GB. Detailed
 routing took 35 minutes. It ended with every net routed, no DRC violation and
 positive setup and hold slack at both corners. Its worst hold path at BC runs
-from ``phy_rd_data_i`` straight into the read beat register (+1.4 ps).
+from ``phy_rd_data_i`` straight into the read beat register (+1.4 ps). This
+was the beat queue of eight sectors in flops. The unit has not been laid out
+with the backlog RAM, whose write pins are driven straight from registers,
+the kind of path that fails hold in ``lmb_link`` below.
 
 ``lmb_link`` was laid out at full size in 85 minutes, with a peak of 14.3 GB.
 Detailed routing took 61 minutes and ended with no DRC violation, and every
@@ -734,18 +794,16 @@ BC by 39.0 ps, from ``u_rx/proto_payload_q[15]`` to the write data pin of the
 register file macro of the read buffer (``u_rx/u_rd_buf``). The flow's last
 hold repair runs after global routing, with estimated wires, where this path
 passed. After detailed routing, with the parasitics that OpenRCX extracted,
-it fails, and the layout therefore fails its sign-off. A hold margin in the
-flow's repair step (``HOLD_SLACK_MARGIN``) has not been tried. An earlier
-layout of ``lmb_link`` (source copy 2026-12-21 09:39:23 UTC) was stopped in
-detailed routing to free its memory for other builds.
+it fails, and the layout therefore fails its sign-off. This was the second
+layout of ``lmb_link``. The first (source copy 2026-12-21 09:39:23 UTC) was
+stopped in detailed routing to free its memory for other builds. The hold
+margin of 50 ps that ``syn/config.mk`` now sets for this unit has not been
+tried in a layout.
 
 ``lmb_refresh`` was laid out at full size in 25 minutes, with a peak of
 5.8 GB, and ended with every net routed, no DRC violation and positive slack
 at both corners. Its worst setup path runs from ``cmd_i`` into the quiet
-counter of a sub-channel. No other unit has been laid out to the end. A
-layout of ``lmb_sched`` at its layout size was started after it and stopped
-at the start of placement, because it could not have finished before this
-version was handed over.
+counter of a sub-channel.
 
 What has not been run
 ---------------------
@@ -756,11 +814,9 @@ What has not been run
   settings. Their figures come from the whole-design run above.
 - A layout of the whole design, so the margins of `Whole design`_ after
   placement and routing are not known.
-- A finished layout of any unit of this version other than ``lmb_refresh``.
-  The full-size ``lmb_link``, of earlier sources, was stopped in detailed
-  routing (see `Layout results`_). The reduced sizes of ``lmb_rdret``,
-  ``lmb_pktdec`` and ``lmb_phyif`` have not been synthesized, so their cell
-  counts at layout size are not known.
+- A layout of ``lmb_admit``, ``lmb_wdata``, ``lmb_queues``, ``lmb_cfg``,
+  ``lmb_rdret`` and ``lmb_pktdec``, of ``lmb_phyif`` with the backlog RAM of
+  its beat queue, and of ``lmb_link`` with its hold margin.
 - A top-level test on any synthesized netlist of ``lmb_top`` (``make gls``),
   and the X check of the full-size netlist. Only the reduced netlist of
   `Reduced netlist`_ has been reset from X (see `Gate-level results`_). At
