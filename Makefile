@@ -342,9 +342,11 @@ formal-run-%:
 
 # Gate-level checks of the synthesized lmb_top, run outside CI like make synth. NETLIST
 # names the netlist, by default the one of make synth, which is synthesized first when it
-# is missing. make gls runs one top-level test on it in Verilator, and make xcheck resets
-# it from an unknown state in Icarus. Both use the platform's cell models and the RAM
-# models of rtl/sim. GLS_TOP and GLS_TESTS run a unit test on a unit netlist instead.
+# is missing. make gls runs one top-level test on it, and make xcheck resets it from an
+# unknown state in Icarus. Both use the platform's cell models and the RAM models of
+# rtl/sim. GLS_TOP and GLS_TESTS run a unit test on a unit netlist instead. GLS_SIM picks
+# the simulator of make gls, Icarus for lmb_top, because Verilator needs about 24 GB for
+# even the reduced netlist, and Verilator for a unit.
 GATE := $(BUILD)/gate
 TOP_NETLIST := $(BUILD)/synth/results/asap7/lmb_top/base/1_2_yosys.v
 NETLIST ?= $(TOP_NETLIST)
@@ -362,15 +364,16 @@ CELL_MODELS = $(addprefix $(ASAP7_CELLS)/,asap7sc7p5t_AO_RVT_TT_201020.v asap7sc
 GLS_TOP ?= lmb_top
 GLS_TESTS ?= dv/top
 GLS_MODULE ?= data
-GLS_TESTCASE ?= random_data
+GLS_TESTCASE ?= short_data
 GLS_OPT ?= -O1
+GLS_SIM ?= $(if $(filter lmb_top,$(GLS_TOP)),icarus,verilator)
 IVERILOG ?= iverilog
 VVP ?= vvp
 GATE_TIMEOUT ?= 3600
 GATE_MEMORY_GB ?= 12
-GATE_TIME := $(shell [ -x /usr/bin/time ] && echo '/usr/bin/time -f "%e s, %M KB peak"')
+GATE_TIME := $(shell [ -x /usr/bin/time ] && echo '/usr/bin/time -f "%e s, %U user and %S system CPU s, %M KB peak"')
 
-.PHONY: gls xcheck xcheck-compile xcheck-selftest synth-gate gate-rtl
+.PHONY: gls gls-compile gls-selftest xcheck xcheck-compile xcheck-selftest synth-gate gate-rtl
 
 $(TOP_NETLIST):
 	$(MAKE) --no-print-directory synth SYNTH_TOPS=lmb_top
@@ -394,15 +397,45 @@ synth-gate:
 gate-rtl:
 	@mkdir -p $(GATE)
 	ulimit -v $$(( $(GATE_MEMORY_GB) * 1024 * 1024 )); \
-	$(GATE_TIME) timeout $(GATE_TIMEOUT) $(PYTHON) dv/gate/lmb_gate.py --rtl $(addprefix --define ,$(GATE_SIZES)) \
+	LMB_BUILD=$(BUILD) $(GATE_TIME) timeout $(GATE_TIMEOUT) $(PYTHON) dv/gate/lmb_gate.py --rtl \
+	  $(addprefix --define ,$(GATE_SIZES)) \
 	  --cells $(ASAP7_CELLS) --top lmb_top --tests dv/top --module $(GLS_MODULE) --testcase $(GLS_TESTCASE) \
 	  --opt=$(GLS_OPT)
 
 gls: $(NETLIST)
 	@mkdir -p $(GATE)
 	ulimit -v $$(( $(GATE_MEMORY_GB) * 1024 * 1024 )); \
-	$(GATE_TIME) timeout $(GATE_TIMEOUT) $(PYTHON) dv/gate/lmb_gate.py --netlist $(NETLIST) --cells $(ASAP7_CELLS) \
-	  --top $(GLS_TOP) --tests $(GLS_TESTS) --module $(GLS_MODULE) --testcase $(GLS_TESTCASE) --opt=$(GLS_OPT)
+	LMB_BUILD=$(BUILD) $(GATE_TIME) timeout $(GATE_TIMEOUT) $(PYTHON) dv/gate/lmb_gate.py --netlist $(NETLIST) \
+	  --cells $(ASAP7_CELLS) --simulator $(GLS_SIM) --top $(GLS_TOP) --tests $(GLS_TESTS) --module $(GLS_MODULE) \
+	  --testcase $(GLS_TESTCASE) --opt=$(GLS_OPT)
+
+# The Icarus compile alone, which needs about three times the memory of the run
+gls-compile: $(NETLIST)
+	@mkdir -p $(GATE)
+	ulimit -v $$(( $(GATE_MEMORY_GB) * 1024 * 1024 )); \
+	LMB_BUILD=$(BUILD) $(GATE_TIME) timeout $(GATE_TIMEOUT) $(PYTHON) dv/gate/lmb_gate.py --netlist $(NETLIST) \
+	  --cells $(ASAP7_CELLS) --simulator icarus --compile-only --top $(GLS_TOP)
+
+# Self-test of make gls, outside CI. In a copy of NETLIST one data bit of the response
+# flits of lmb_rdret_packer is tied high, after the ECC check and before the link CRC,
+# and make gls must then fail on a response that the reference model does not expect.
+GLS_SELFTEST := $(GATE)/gls_selftest
+GLS_SELFTEST_NETLIST := $(GLS_SELFTEST)/lmb_top_tied.v
+
+gls-selftest: $(NETLIST)
+	@mkdir -p $(GLS_SELFTEST)
+	$(PYTHON) dv/gate/lmb_tie_input.py --netlist $(NETLIST) --out $(GLS_SELFTEST_NETLIST) \
+	  --module lmb_rdret_packer --register 'rsp_flit_o[300]' --level 1
+	@if $(MAKE) --no-print-directory gls NETLIST=$(GLS_SELFTEST_NETLIST) GATE=$(GLS_SELFTEST) \
+	  > $(GLS_SELFTEST)/gls.log 2>&1; then \
+	  echo "gls-selftest: FAIL, make gls passed with a response data bit tied high, log in $(GLS_SELFTEST)/gls.log"; \
+	  exit 1; fi; \
+	grep -E "s, .* KB peak" $(GLS_SELFTEST)/gls.log; \
+	if grep -q "scoreboard: " $(GLS_SELFTEST)/gls.log; then \
+	  echo "gls-selftest: PASS, make gls failed with $$(grep -c 'scoreboard: ' $(GLS_SELFTEST)/gls.log) scoreboard errors, the first:"; \
+	  grep -m1 -o "scoreboard: .*" $(GLS_SELFTEST)/gls.log; \
+	else echo "gls-selftest: FAIL, make gls failed without a scoreboard error, log in $(GLS_SELFTEST)/gls.log"; \
+	  exit 1; fi
 
 # The compiler's warnings about the specify blocks of the cell models stay in the
 # compile log. Compile and run are held to GATE_MEMORY_GB of address space, because

@@ -774,32 +774,61 @@ and like ``make synth`` they are started by hand. When the netlist is
 missing, both targets call ``make synth`` first, which takes over an hour for
 the whole design. ``NETLIST`` points them at another netlist, for example the
 reduced one of `Reduced netlist`_:
-``make xcheck NETLIST=build/gate_synth/results/asap7/lmb_top/base/1_2_yosys.v``.
+``make gls NETLIST=build/gate_synth/results/asap7/lmb_top/base/1_2_yosys.v``.
 
 ========== ========== ============================================== ===========================
 Target     Simulator  Runs                                           Passes when
 ========== ========== ============================================== ===========================
-``gls``    Verilator  ``random_data`` of ``dv/top/test_data.py``     the cocotb test passes
+``gls``    Icarus     ``short_data`` of ``dv/top/test_data.py``      the cocotb test passes
                       with the first seed of ``seeds.txt`` (1):
-                      bring-up, then 500 random reads and writes
-                      of 32 to 256 bytes, each response checked
-                      against the reference model
+                      bring-up, then 44 reads and writes of 32 to
+                      256 bytes on four blocks, each response
+                      checked against the reference model
 ``xcheck`` Icarus     ``dv/gate/tb_xcheck.sv``: reset from X, then   no checked output is X or
                       256 memory cycles with two register reads      Z, and one at least was X
                                                                      before reset
 ========== ========== ============================================== ===========================
 
-``make gls`` reuses the top-level test as it is. ``dv/gate/lmb_gate.py``
-hands the netlist, the cell models and ``rtl/sim_models.f`` to the same
-runner that the RTL tests use, in place of ``rtl/lmb_top.f``. Another test of
-``dv/top`` can be picked with ``GLS_MODULE`` and ``GLS_TESTCASE``, for example
-``make gls GLS_MODULE=order GLS_TESTCASE=same_address``. With ``GLS_TOP`` and
-``GLS_TESTS`` the same target runs a unit test on a unit netlist, which is how
-we brought it up (see `Gate-level results`_). Both targets stop
-after ``GATE_TIMEOUT`` (3600 s) and are held to ``GATE_MEMORY_GB`` (12 GB)
-of address space, and a run that hits either limit fails. ``make xcheck``
-compiles the simulation once per netlist, and ``make xcheck-compile`` runs
-only that compile, which needs about three times the memory of the run.
+``make gls`` reuses a top-level test as it is. ``dv/gate/lmb_gate.py``
+hands the netlist, the cell models and the RAM models of
+``rtl/sim_models.f`` to the cocotb runner in place of ``rtl/lmb_top.f``.
+``GLS_SIM`` picks the simulator. It is ``icarus`` for ``lmb_top``, because
+Verilator needs about 24 GB for even the reduced netlist (see
+`Cost of the simulation`_), and ``verilator`` for a unit netlist. Another
+test of ``dv/top`` can be picked with ``GLS_MODULE`` and ``GLS_TESTCASE``, for
+example ``make gls GLS_MODULE=order GLS_TESTCASE=same_address``. With
+``GLS_TOP`` and ``GLS_TESTS`` the same target runs a unit test on a unit
+netlist, which is how we brought it up (see `Gate-level results`_).
+
+``short_data`` was written for this target. ``random_data``, the first
+choice, simulates 7,307 ns at the reduced sizes (``make gate-rtl
+GLS_TESTCASE=random_data``), and at the 3 ns a second that ``make xcheck``
+reached on the reduced netlist it would take about 40 minutes with the
+netlist idle, more with traffic, against the limit of an hour. ``short_data``
+brings the block up as ``random_data`` does, writes each size once to one of
+four blocks, reads each size from all four and then sends 24 random requests
+of both classes to the same blocks, so that the reads return data that the
+writes put through the write buffer, the PHY and the DRAM model. It takes
+3,923 ns at the reduced sizes, and it runs in ``make test`` on the RTL like
+every other top-level test.
+
+Icarus compiles the simulation once per netlist, into a folder under
+``build`` named after the netlist's path, and compiles it again only when the
+netlist or a model is newer. ``make gls-compile`` runs only that compile,
+which needs about three times the memory of the run, so that it can be
+started on its own when the machine has the room. ``make gls``, ``make
+gate-rtl`` and ``make xcheck`` stop after ``GATE_TIMEOUT`` (3600 s) and are
+held to ``GATE_MEMORY_GB`` (12 GB) of address space, and a run that hits
+either limit fails. ``make xcheck-compile`` is the compile of ``make xcheck``
+alone.
+
+``make gls-selftest`` shows that the test can fail on the netlist. It copies
+``NETLIST`` into ``build/gate/gls_selftest`` with
+``dv/gate/lmb_tie_input.py``, which ties the D pin of the flop of bit 300 of
+``rsp_flit_o`` in ``lmb_rdret_packer`` high. That bit is read data in word 4
+of every response flit, after the ECC check and before the link CRC, so only
+the comparison with the reference model can find it. The self-test passes
+only when ``make gls`` fails on the copy with a scoreboard error.
 
 ``make xcheck-selftest`` shows that the X check can fail. It copies
 ``NETLIST`` into ``build/gate/selftest`` with ``dv/gate/lmb_drop_reset.py``,
@@ -807,9 +836,9 @@ which swaps the reset flop behind ``dram_reset_n_o`` in ``lmb_phyif_init``
 (``DFFASRHQNx1``) for the flop without reset (``DFFHQNx1``) on the same
 clock, data and output nets, and then runs ``make xcheck`` on the copy. The
 self-test passes only when that run fails and its log names
-``dram_reset_n_o``. The copy is rewritten only when it changes, so a second
-run reuses its compiled simulation. Like the two checks, the self-test is not
-part of ``make ci``.
+``dram_reset_n_o``. Both self-tests rewrite their copy only when it changes,
+so a second run reuses its compiled simulation, and neither is part of
+``make ci``.
 
 Reduced netlist
 ~~~~~~~~~~~~~~~

@@ -126,6 +126,12 @@ or its watchdog. Seeds are fixed in ``dv/tests/cases/seeds.txt``.
        in write packets too). Every accepted ID gets exactly one response
        with the model's data.
      -
+   * - ``test_data::short_data``
+     - One write of each size from 32 to 256 bytes to four blocks, reads of
+       each size from all four, then 24 random reads and writes of both
+       classes on the same blocks, each response checked against the model.
+       This is the test of ``make gls`` on the synthesized netlist.
+     -
    * - ``test_data::random_data_backpressure``
      - As above with three response credits released slowly, 40% SerDes
        backpressure, gaps on ``rx_valid_i`` and a slower timing set that the

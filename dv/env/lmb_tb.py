@@ -163,6 +163,24 @@ def bits(value, low, count):
     return (value >> low) & ((1 << count) - 1)
 
 
+def lanes(signal, used, width):
+    """A bus of lanes of width bits as an integer, in which only the lanes set in used count.
+    On a netlist in Icarus a lane that no beat has written yet is unknown, so unused lanes
+    read as 0 there, and an unknown bit in a used lane fails."""
+    value = signal.value
+    if value.is_resolvable:
+        return int(value)
+    text = str(value)
+    result = 0
+    for lane in range(len(text) // width):
+        if used >> lane & 1:
+            field = text[len(text) - (lane + 1) * width:len(text) - lane * width]
+            if any(bit not in "01" for bit in field):
+                raise TestFailure(f"{signal._name} lane {lane} is {field}")
+            result |= int(field, 2) << (lane * width)
+    return result
+
+
 class SerdesLine:
     """One direction of the SerDes: latency, bit errors and lost flits."""
 
@@ -666,8 +684,8 @@ class Testbench:
                 continue
             rd_en = int(dut.phy_rd_en_o.value)
             wr_en = int(dut.phy_wr_en_o.value)
-            wr_data = int(dut.phy_wr_data_o.value) if wr_en else 0
-            wr_mask = int(dut.phy_wr_mask_o.value) if wr_en else 0
+            wr_mask = lanes(dut.phy_wr_mask_o, wr_en, 1) if wr_en else 0
+            wr_data = lanes(dut.phy_wr_data_o, wr_en & ~wr_mask, 40) if wr_en else 0
             returned = {}
             for sc in range(2):
                 sc_wr = bits(wr_en, sc * 8, 8)

@@ -211,10 +211,12 @@ synthesis and static timing with the OpenROAD flow scripts on ASAP7, `make
 pnr` the layout of every unit in `PNR_TOPS` one after the other (the larger
 units at the reduced sizes of doc/physical.rst), `make pnr-table` the table of
 layout results in doc/physical.rst, `make gls` a top-level test on the
-synthesized netlist and `make xcheck` a reset of the netlist from X in Icarus.
-`make synth-gate` builds the reduced `lmb_top` netlist that these two can run
-on, and `make xcheck-selftest` checks that `make xcheck` fails on a copy of a
-netlist with one reset removed (doc/physical.rst, Gate-level checks).
+synthesized netlist in Icarus and `make xcheck` a reset of the netlist from X
+in Icarus. `make synth-gate` builds the reduced `lmb_top` netlist that these
+two can run on. `make gls-selftest` checks that `make gls` fails on a copy of
+the netlist with one response data bit tied, and `make xcheck-selftest` that
+`make xcheck` fails on a copy with one reset removed (doc/physical.rst,
+Gate-level checks).
 
 ## Known issues
 
