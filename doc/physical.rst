@@ -894,7 +894,7 @@ primitives as they are. The RAM macros are simulated by the models in
 
 Note that the runner makes every signal public for cocotb, which for a
 netlist makes the generated code nine times larger (95 MB instead of
-10.5 MB of C++ for ``lmb_refresh``). ``make gls`` therefore turns that off and
+10.5 MB of C++ for ``lmb_refresh``). ``make gls GLS_SIM=verilator`` therefore turns that off and
 makes only the ports of the top public, through a Verilator configuration
 file that ``lmb_gate.py`` writes into the build folder.
 
@@ -950,8 +950,15 @@ pessimistic. A gate whose other inputs would mask an X still passes it on,
 so an X found here must be traced back to its flop before it is called a
 missing reset.
 
-Verilator has no X. In ``make gls`` the flops and RAM bits without reset
-start from random values (``+verilator+rand+reset+2``), as in the RTL tests.
+``make gls`` in Icarus starts from the same X. The testbench drives every
+input from the first step, and it reads an output as an integer, which fails
+on an unknown bit. The write beats are the one exception. On
+``phy_wr_data_o`` and ``phy_wr_mask_o`` it reads only the beats whose
+``phy_wr_en_o`` bit is high, and of the data only the unmasked ones, because
+the DRAM model stores nothing else, and on the netlist the other beats may
+be X until the write buffer has filled them. In Verilator, which has no X,
+the flops and RAM bits without reset start from random values
+(``+verilator+rand+reset+2``), as in the RTL tests.
 
 Cost of the simulation
 ~~~~~~~~~~~~~~~~~~~~~~

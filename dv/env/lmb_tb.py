@@ -8,7 +8,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadWrite, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadWrite, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 
 from lmb_ddr5 import TIMING_NAMES, TIMING_RESET, Ddr5SubChannel, MaintSubChannel, PhyReturn
@@ -449,9 +449,9 @@ class Testbench:
         self.apb = ApbMaster(bus, dut.pclk_i, timeout_max=200, seednum=self.seed)
         random.setstate(state)
         self.apb.log.setLevel(logging.WARNING)
-        cocotb.start_soon(self.link_loop())
-        cocotb.start_soon(self.mem_loop())
-        cocotb.start_soon(self.reg_reset_monitor())
+        cocotb.start_soon(self.after_start(self.link_loop()))
+        cocotb.start_soon(self.after_start(self.mem_loop()))
+        cocotb.start_soon(self.after_start(self.reg_reset_monitor()))
         await ClockCycles(dut.pclk_i, self.reset_hold)
         await FallingEdge(dut.pclk_i)
         dut.presetn_i.value = 1
@@ -460,6 +460,13 @@ class Testbench:
             dut.rst_link_ni.value = 1
             dut.rst_mem_ni.value = 1
             self.link_reset = self.mem_reset = False
+
+    @staticmethod
+    async def after_start(loop):
+        """Run a loop from a picosecond after time zero. On a netlist in Icarus a clock also
+        falls from X at time zero, before the resets have reached the outputs."""
+        await Timer(1, "ps")
+        await loop
 
     async def datapath_reset(self, which="mem", cycles=8, offer=None):
         """Pulse rst_link_ni or rst_mem_ni alone. With offer, that flit replaces every flit on
