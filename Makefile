@@ -364,7 +364,7 @@ CELL_MODELS = $(addprefix $(ASAP7_CELLS)/,asap7sc7p5t_AO_RVT_TT_201020.v asap7sc
 GLS_TOP ?= lmb_top
 GLS_TESTS ?= dv/top
 GLS_MODULE ?= data
-GLS_TESTCASE ?= short_data
+GLS_TESTCASE ?= random_data
 GLS_OPT ?= -O1
 GLS_SIM ?= $(if $(filter lmb_top,$(GLS_TOP)),icarus,verilator)
 IVERILOG ?= iverilog
@@ -419,6 +419,7 @@ gls-compile: $(NETLIST)
 # Self-test of make gls, outside CI. In a copy of NETLIST one data bit of the response
 # flits of lmb_rdret_packer is tied high, after the ECC check and before the link CRC,
 # and make gls must then fail on a response that the reference model does not expect.
+# It runs short_data, which takes less than half the time of random_data.
 GLS_SELFTEST := $(GATE)/gls_selftest
 GLS_SELFTEST_NETLIST := $(GLS_SELFTEST)/lmb_top_tied.v
 
@@ -426,7 +427,7 @@ gls-selftest: $(NETLIST)
 	@mkdir -p $(GLS_SELFTEST)
 	$(PYTHON) dv/gate/lmb_tie_input.py --netlist $(NETLIST) --out $(GLS_SELFTEST_NETLIST) \
 	  --module lmb_rdret_packer --register 'rsp_flit_o[300]' --level 1
-	@if $(MAKE) --no-print-directory gls NETLIST=$(GLS_SELFTEST_NETLIST) GATE=$(GLS_SELFTEST) \
+	@if $(MAKE) --no-print-directory gls NETLIST=$(GLS_SELFTEST_NETLIST) GATE=$(GLS_SELFTEST) GLS_TESTCASE=short_data \
 	  > $(GLS_SELFTEST)/gls.log 2>&1; then \
 	  echo "gls-selftest: FAIL, make gls passed with a response data bit tied high, log in $(GLS_SELFTEST)/gls.log"; \
 	  exit 1; fi; \

@@ -753,12 +753,14 @@ What has not been run
   routing (see `Layout results`_). The reduced sizes of ``lmb_rdret``,
   ``lmb_pktdec`` and ``lmb_phyif`` have not been synthesized, so their cell
   counts at layout size are not known.
-- A top-level test on any synthesized netlist of ``lmb_top`` (``make gls``),
-  and the X check of the full-size netlist. Only the reduced netlist of
-  `Reduced netlist`_ has been reset from X (see `Gate-level results`_). At
-  the costs of `Cost of the simulation`_, Icarus needs about 19 GB to compile
-  the full netlist and Verilator about 24 GB for the reduced one, and neither
-  fits the 24 GB of the machine beside its other jobs.
+- The top-level test (``make gls``) and the X check (``make xcheck``) on
+  the full-size netlist of ``make synth``. Both have run only on the reduced
+  netlist of `Reduced netlist`_ (see `Gate-level results`_). At the costs of
+  `Cost of the simulation`_, Icarus needs about 19 GB to compile the full
+  netlist, which the 24 GB of the machine cannot give beside its other jobs,
+  and ``make synth`` of the whole design takes about two hours besides.
+- ``make gls`` in Verilator on any netlist of ``lmb_top``, which needs about
+  24 GB even for the reduced one.
 
 OpenSTA warns (``STA-1111``) that a few XOR and XNOR arcs of the FF libraries
 have no match in the SS libraries, which come from an older release of the
@@ -779,11 +781,11 @@ reduced one of `Reduced netlist`_:
 ========== ========== ============================================== ===========================
 Target     Simulator  Runs                                           Passes when
 ========== ========== ============================================== ===========================
-``gls``    Icarus     ``short_data`` of ``dv/top/test_data.py``      the cocotb test passes
+``gls``    Icarus     ``random_data`` of ``dv/top/test_data.py``     the cocotb test passes
                       with the first seed of ``seeds.txt`` (1):
-                      bring-up, then 44 reads and writes of 32 to
-                      256 bytes on four blocks, each response
-                      checked against the reference model
+                      bring-up, then 500 random reads and writes
+                      of 32 to 256 bytes, each response checked
+                      against the reference model
 ``xcheck`` Icarus     ``dv/gate/tb_xcheck.sv``: reset from X, then   no checked output is X or
                       256 memory cycles with two register reads      Z, and one at least was X
                                                                      before reset
@@ -800,17 +802,18 @@ example ``make gls GLS_MODULE=order GLS_TESTCASE=same_address``. With
 ``GLS_TOP`` and ``GLS_TESTS`` the same target runs a unit test on a unit
 netlist, which is how we brought it up (see `Gate-level results`_).
 
-``short_data`` was written for this target. ``random_data``, the first
-choice, simulates 7,307 ns at the reduced sizes (``make gate-rtl
-GLS_TESTCASE=random_data``), and at the 3 ns a second that ``make xcheck``
-reached on the reduced netlist it would take about 40 minutes with the
-netlist idle, more with traffic, against the limit of an hour. ``short_data``
-brings the block up as ``random_data`` does, writes each size once to one of
-four blocks, reads each size from all four and then sends 24 random requests
-of both classes to the same blocks, so that the reads return data that the
-writes put through the write buffer, the PHY and the DRAM model. It takes
-3,923 ns at the reduced sizes, and it runs in ``make test`` on the RTL like
-every other top-level test.
+``short_data`` of the same file is the shorter choice, at 3,923 ns
+simulated at the reduced sizes against 7,307 ns for ``random_data`` (``make
+gate-rtl``). It brings the block up in the same way, writes each size once
+to one of four blocks, reads each size from all four and then sends 24
+random requests of both classes to the same blocks, so that the reads return
+data that the writes put through the write buffer, the PHY and the DRAM
+model. It runs in ``make test`` on the RTL like every other top-level test.
+We wrote it when ``make xcheck``'s 3 ns a second suggested that
+``random_data`` might not end within the hour of ``GATE_TIMEOUT``. On the
+netlist ``random_data`` took 36 minutes (see `Gate-level results`_), so it
+stays the test of ``make gls``, and ``short_data`` is the test of ``make
+gls-selftest`` (``make gls GLS_TESTCASE=short_data`` runs it alone).
 
 Icarus compiles the simulation once per netlist, into a folder under
 ``build`` named after the netlist's path, and compiles it again only when the
@@ -825,10 +828,12 @@ alone.
 ``make gls-selftest`` shows that the test can fail on the netlist. It copies
 ``NETLIST`` into ``build/gate/gls_selftest`` with
 ``dv/gate/lmb_tie_input.py``, which ties the D pin of the flop of bit 300 of
-``rsp_flit_o`` in ``lmb_rdret_packer`` high. That bit is read data in word 4
-of every response flit, after the ECC check and before the link CRC, so only
-the comparison with the reference model can find it. The self-test passes
-only when ``make gls`` fails on the copy with a scoreboard error.
+``rsp_flit_o`` in ``lmb_rdret_packer`` high. That bit lies in word 4 of the
+payload of every response flit, which holds read data or a packet head, after
+the ECC check and before the link CRC, so only the comparison with the
+reference model can find it. The self-test runs
+``short_data`` on the copy and passes only when ``make gls`` fails with a
+scoreboard error.
 
 ``make xcheck-selftest`` shows that the X check can fail. It copies
 ``NETLIST`` into ``build/gate/selftest`` with ``dv/gate/lmb_drop_reset.py``,
@@ -894,9 +899,10 @@ primitives as they are. The RAM macros are simulated by the models in
 
 Note that the runner makes every signal public for cocotb, which for a
 netlist makes the generated code nine times larger (95 MB instead of
-10.5 MB of C++ for ``lmb_refresh``). ``make gls GLS_SIM=verilator`` therefore turns that off and
-makes only the ports of the top public, through a Verilator configuration
-file that ``lmb_gate.py`` writes into the build folder.
+10.5 MB of C++ for ``lmb_refresh``). ``make gls GLS_SIM=verilator``
+therefore turns that off and makes only the ports of the top public, through
+a Verilator configuration file that ``lmb_gate.py`` writes into the build
+folder.
 
 Reset from X
 ~~~~~~~~~~~~
@@ -956,7 +962,7 @@ on an unknown bit. The write beats are the one exception. On
 ``phy_wr_data_o`` and ``phy_wr_mask_o`` it reads only the beats whose
 ``phy_wr_en_o`` bit is high, and of the data only the unmasked ones, because
 the DRAM model stores nothing else, and on the netlist the other beats may
-be X until the write buffer has filled them. In Verilator, which has no X,
+be X. In Verilator, which has no X,
 the flops and RAM bits without reset start from random values
 (``+verilator+rand+reset+2``), as in the RTL tests.
 
@@ -1008,11 +1014,14 @@ and its run at 3.9 GB, 4.5 KB per cell (see `Gate-level results`_). The whole
 design of this version has 1,575,633 cells in ``make synth``. At the rates of
 the reduced netlist Icarus would need about 19 GB to compile it and 7 GB to
 run it. Verilator would need about 43 GB to turn it into C++, and about
-24 GB for the reduced netlist. Neither fits the 24 GB of the machine beside
-its other jobs, so ``make gls`` has not been tried on either netlist. Even if
-Verilator fitted, the cocotb run of ``lmb_refresh`` advanced about 190 memory
-cycles a second, so at 137 times the cells a microsecond of ``random_data``
-on the whole design would take about 7 minutes.
+24 GB for the reduced netlist. Only Icarus on the reduced netlist fits the
+24 GB of the machine beside its other jobs, which is why ``make gls`` runs
+``lmb_top`` in Icarus. Under cocotb it advanced 1.9 memory cycles a second
+there in ``random_data`` and 2.5 in ``short_data`` (3.5 and 4.6 ns of
+simulated time a second). In the runs of
+`Gate-level results`_ on the ``lmb_refresh`` netlist, Icarus under cocotb
+advanced about 120 memory cycles a second and Verilator about 590, so on a
+netlist Icarus is about five times slower.
 
 We tried two ways to make Icarus smaller. Stripping the source attributes of
 the netlist changes nothing. Flattening the combinational cells into
@@ -1036,11 +1045,14 @@ it programs).
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-Runs of 2026-12-22 on the shared machine. The X check and its self-test
-ran on the reduced netlist of ``lmb_top`` that ``make synth-gate`` wrote from
-the source copy of 00:52:45 UTC (874,075 cells, see `Reduced netlist`_), with
-``NETLIST=build/gate_synth/results/asap7/lmb_top/base/1_2_yosys.v`` and
-``GATE_MEMORY_GB=16``. Neither was tried at the default of 12 GB.
+Runs of 2026-12-22 on the shared machine, beside layouts of other units. All
+of them ran on the reduced netlist of ``lmb_top`` that ``make synth-gate``
+wrote from the source copy of 00:52:45 UTC (874,075 cells, see
+`Reduced netlist`_), whose ``rtl`` folder is the same as that of this
+version, with ``NETLIST=build/gate_synth/results/asap7/lmb_top/base/1_2_yosys.v``
+and ``GATE_MEMORY_GB=16``. None was tried at the default of 12 GB. Times are
+wall time and CPU time (user and system) of the whole target, and memory is
+the peak resident size of its largest process.
 
 .. list-table::
    :header-rows: 1
@@ -1048,6 +1060,27 @@ the source copy of 00:52:45 UTC (874,075 cells, see `Reduced netlist`_), with
 
    * - Run
      - Outcome
+   * - ``make gls-compile``
+     - compiles the netlist with the cell and RAM models in 84 s, 89 CPU s,
+       with a peak of 10.6 GB (10,635,144 KB).
+   * - ``make gls`` (``random_data``, seed 1)
+     - passes. Bring-up, then 500 requests and 500 responses checked
+       against the reference model, 7,307 ns simulated, the same as on the
+       RTL at these sizes. The test took 2,093 s, the target 2,151 s and
+       2,144 CPU s with the compiled simulation, with a peak of 3.9 GB
+       (3,923,812 KB).
+   * - ``make gls GLS_TESTCASE=short_data`` (seed 1)
+     - passes. Bring-up, then 44 requests and 44 responses checked against
+       the reference model, 3,923 ns simulated, the same as on the RTL at
+       these sizes. The test took 859 s, the target 933 s and 931 CPU s,
+       with a peak of 3.9 GB (3,922,196 KB).
+   * - ``make gls-selftest``
+     - passes. On the copy with bit 300 of ``rsp_flit_o`` tied high,
+       ``make gls`` fails with 35 scoreboard errors, the first at 2,726 ns
+       on a response packet head and the next on read data with bit 4 of
+       one byte set (``0x65`` read as ``0x75``). The run took
+       892 s, 889 CPU s, with a peak of 3.9 GB. The compile of the copy took
+       85 s, 90 CPU s, with a peak of 10.6 GB.
    * - ``make xcheck``
      - passes. 155 of the 167 control output bits that the testbench
        counts are X before reset. The resets are released at 14,744 ps, and
@@ -1063,15 +1096,21 @@ the source copy of 00:52:45 UTC (874,075 cells, see `Reduced netlist`_), with
        output known. The compile of the copy took 77 s with a peak of
        10.6 GB, the run 176 s with a peak of 3.9 GB.
 
-In the self-test the X lasts only three samples, until the initialization
+The first try of ``make gls`` failed at time zero, where the clocks of the
+netlist in Icarus fall from X and the testbench read ``rx_ready_o`` as X
+before the resets had reached it. Its loops now start a picosecond later,
+which changes no edge that the RTL tests see. The self-test's failing run
+still simulates the whole test, 3,923 ns, because the scoreboard collects
+its errors and the test fails at its end.
+
+In the X self-test the X lasts only three samples, until the initialization
 sequencer first writes the flop. Note that the check starts 16 memory cycles
 after the release, so a flop without reset that its logic loads with known
 values before then is not found.
 
-The earlier runs below are on a unit netlist and on the RTL. The unit
-netlist is that of ``make synth SYNTH_TOPS=lmb_refresh`` of the sources of
-those runs. The runs of ``make gate-rtl`` are of the RTL at the sizes of
-`Reduced netlist`_.
+The runs below bring ``make gls`` up on a unit netlist and measure the RTL
+at the reduced sizes. The unit netlist is that of ``make synth
+SYNTH_TOPS=lmb_refresh`` of the sources of this version (12,791 cells).
 
 .. list-table::
    :header-rows: 1
@@ -1080,38 +1119,55 @@ those runs. The runs of ``make gate-rtl`` are of the RTL at the sizes of
    * - Run
      - Netlist
      - Outcome
-   * - ``make gls GLS_TOP=lmb_refresh NETLIST=<its 1_2_yosys.v>
+   * - ``make gls GLS_SIM=icarus GLS_TOP=lmb_refresh NETLIST=<its 1_2_yosys.v>
        GLS_TESTS=dv/unit/refresh GLS_MODULE=refresh GLS_TESTCASE=lazy_1x,policies_1x,no_postpone_no_pullin,traffic_restart,same_bank_2x``
-     - ``lmb_refresh``, 11,493 cells
-     - all five pass, 29.5 us simulated in 85 s (about 190 memory cycles
-       a second), 196 s with the build, 379 MB peak
+     - ``lmb_refresh``
+     - all five pass, 31.1 us simulated in 138 s, 141 s and 81 CPU s in
+       all, 96 MB peak. A first run of ``lazy_1x`` alone, with the compile
+       of 1 s, peaked at 168 MB.
    * - The same, on a copy of the netlist with the D pin of the flop
-       ``traffic_q`` tied high
+       ``traffic_q`` tied high (``dv/gate/lmb_tie_input.py``)
      - ``lmb_refresh`` with one pin changed
-     - all five fail (``setup_done not within 300 cycles``), 38 s
+     - all five fail (``setup_done not within 300 cycles``), 10 s
+   * - The same in Verilator (``GLS_SIM=verilator``, the default for a
+       unit)
+     - ``lmb_refresh``
+     - all five pass, 29.5 us simulated in 27 s, 74 s and 92 CPU s with
+       the build, 379 MB peak
    * - ``make gate-rtl`` (``random_data``, seed 1)
      - none, RTL with ``SLOTS=8``, ``INIT_ENTRIES=8``
      - passes, 500 requests and 500 responses checked against the reference
-       model, 7,029 ns simulated (3,866 memory cycles) in 9 s, 260 s with
-       the build, 0.70 GB peak
-   * - ``make gate-rtl GLS_TESTCASE=random_data_backpressure`` (seed 5)
+       model, 7,307 ns simulated in 4.4 s, 199 s with the build, 0.57 GB
+       peak
+   * - ``make gate-rtl GLS_TESTCASE=short_data`` (seed 1)
+     - none, RTL with ``SLOTS=8``, ``INIT_ENTRIES=8``
+     - passes, 44 requests, 3,923 ns simulated in 1.4 s
+   * - ``make gate-rtl GLS_TESTCASE=random_data_backpressure`` (seed 5),
+       on earlier sources
      - none, RTL with ``SLOTS=8``, ``INIT_ENTRIES=8``
      - fails at 14,184 ns on the assertion ``a_tag_cand_seen`` of
        ``lmb_admit``: a read reached the compare stage with no free read tag
        to take
 
-The read in that failure is a scrub read. We ran a copy of the test with a
-monitor on the compare stage of ``lmb_admit``, and it stopped on the same
-assertion at 14,075 ns, with ``s1_scrub_q`` set in the failing cycle. The take
-stage admits a scrub read without a free tag, because a scrub read needs
-none, but ``a_tag_cand_seen`` expects a candidate tag for every read, so the
-assertion is stricter than the design. With 16 tags all of them can be busy
-while responses are held back. At full size that needs all 128 tags busy,
-and we have not checked whether a full-size run can reach it.
+Two of the five ``lmb_refresh`` tests simulate longer in Icarus than in
+Verilator (``policies_1x`` 8,544 ns against 7,271 ns, ``traffic_restart``
+3,541 ns against 3,219 ns) and pass in both. Flops without reset start as X
+in one and random in the other, and we have not looked further into the
+difference.
 
-The X check shows that the reduced ``lmb_top`` leaves reset from X with
-every checked control output known. ``make gls`` has not run on any netlist
-of ``lmb_top``, and ``make xcheck`` has not run on the full-size netlist,
-because neither fits the machine (see `Cost of the simulation`_). The
-release gate's top-level test on the synthesized netlist is therefore not
-met, and its X check is met only at the reduced size.
+The read in the ``random_data_backpressure`` failure is a scrub read. We ran
+a copy of the test with a monitor on the compare stage of ``lmb_admit``, and
+it stopped on the same assertion at 14,075 ns, with ``s1_scrub_q`` set in the
+failing cycle. The take stage admits a scrub read without a free tag,
+because a scrub read needs none, but ``a_tag_cand_seen`` expects a candidate
+tag for every read, so the assertion is stricter than the design. With 16
+tags all of them can be busy while responses are held back. At full size
+that needs all 128 tags busy, and we have not checked whether a full-size
+run can reach it.
+
+The reduced ``lmb_top`` thus passes the top-level tests ``random_data`` and
+``short_data`` with their data checked against the reference model, in Icarus with the platform's cell models and
+the RAM models, and it leaves reset from X with every checked control output
+known. The full-size netlist has run neither check, because Icarus needs
+about 19 GB to compile it (see `Cost of the simulation`_), so the release
+gate's gate-level test and X check are met at the reduced size only.

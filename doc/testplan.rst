@@ -130,7 +130,8 @@ or its watchdog. Seeds are fixed in ``dv/tests/cases/seeds.txt``.
      - One write of each size from 32 to 256 bytes to four blocks, reads of
        each size from all four, then 24 random reads and writes of both
        classes on the same blocks, each response checked against the model.
-       This is the test of ``make gls`` on the synthesized netlist.
+       It is the shorter test of ``make gls`` on the synthesized netlist,
+       which ``make gls-selftest`` runs.
      -
    * - ``test_data::random_data_backpressure``
      - As above with three response credits released slowly, 40% SerDes

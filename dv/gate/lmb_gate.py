@@ -94,7 +94,7 @@ def main():
     parser.add_argument("--top", default="lmb_top")
     parser.add_argument("--tests", type=Path, default=ROOT / "dv" / "top", help="folder of the test module")
     parser.add_argument("--module", default="data", help="test_<module>.py in the tests folder")
-    parser.add_argument("--testcase", default="short_data", help="one cocotb test, or several with commas")
+    parser.add_argument("--testcase", default="random_data", help="one cocotb test, or several with commas")
     parser.add_argument("--seed", type=int, help="by default the first seed of seeds.txt, or 1")
     parser.add_argument("--build-jobs", type=int, default=2)
     parser.add_argument("--opt", default="-O1", help="compiler optimization of the model")

@@ -46,8 +46,8 @@ async def random_data_backpressure(dut):
 @cocotb.test()
 async def short_data(dut):
     """Every size written to and read from four blocks, then random traffic on them. A
-    microsecond of the synthesized lmb_top takes minutes in Icarus, so make gls runs this
-    test rather than random_data."""
+    microsecond of the synthesized lmb_top takes minutes in Icarus, so make gls-selftest
+    runs this test rather than random_data."""
     tb = Testbench(dut, Settings())
     await tb.bring_up()
     host = tb.host
