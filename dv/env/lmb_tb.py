@@ -8,7 +8,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadWrite, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadWrite, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 
 from lmb_ddr5 import TIMING_NAMES, TIMING_RESET, Ddr5SubChannel, MaintSubChannel, PhyReturn
@@ -163,6 +163,24 @@ class Settings:
 
 def bits(value, low, count):
     return (value >> low) & ((1 << count) - 1)
+
+
+def lanes(signal, used, width):
+    """A bus of lanes of width bits as an integer, in which only the lanes set in used count.
+    On a netlist in Icarus a lane that no beat has written yet is unknown, so unused lanes
+    read as 0 there, and an unknown bit in a used lane fails."""
+    value = signal.value
+    if value.is_resolvable:
+        return int(value)
+    text = str(value)
+    result = 0
+    for lane in range(len(text) // width):
+        if used >> lane & 1:
+            field = text[len(text) - (lane + 1) * width:len(text) - lane * width]
+            if any(bit not in "01" for bit in field):
+                raise TestFailure(f"{signal._name} lane {lane} is {field}")
+            result |= int(field, 2) << (lane * width)
+    return result
 
 
 class SerdesLine:
@@ -433,9 +451,9 @@ class Testbench:
         self.apb = ApbMaster(bus, dut.pclk_i, timeout_max=200, seednum=self.seed)
         random.setstate(state)
         self.apb.log.setLevel(logging.WARNING)
-        cocotb.start_soon(self.link_loop())
-        cocotb.start_soon(self.mem_loop())
-        cocotb.start_soon(self.reg_reset_monitor())
+        cocotb.start_soon(self.after_start(self.link_loop()))
+        cocotb.start_soon(self.after_start(self.mem_loop()))
+        cocotb.start_soon(self.after_start(self.reg_reset_monitor()))
         await ClockCycles(dut.pclk_i, self.reset_hold)
         await FallingEdge(dut.pclk_i)
         dut.presetn_i.value = 1
@@ -444,6 +462,13 @@ class Testbench:
             dut.rst_link_ni.value = 1
             dut.rst_mem_ni.value = 1
             self.link_reset = self.mem_reset = False
+
+    @staticmethod
+    async def after_start(loop):
+        """Run a loop from a picosecond after time zero. On a netlist in Icarus a clock also
+        falls from X at time zero, before the resets have reached the outputs."""
+        await Timer(1, "ps")
+        await loop
 
     async def datapath_reset(self, which="mem", cycles=8, offer=None):
         """Pulse rst_link_ni or rst_mem_ni alone. With offer, that flit replaces every flit on
@@ -668,8 +693,8 @@ class Testbench:
                 continue
             rd_en = int(dut.phy_rd_en_o.value)
             wr_en = int(dut.phy_wr_en_o.value)
-            wr_data = int(dut.phy_wr_data_o.value) if wr_en else 0
-            wr_mask = int(dut.phy_wr_mask_o.value) if wr_en else 0
+            wr_mask = lanes(dut.phy_wr_mask_o, wr_en, 1) if wr_en else 0
+            wr_data = lanes(dut.phy_wr_data_o, wr_en & ~wr_mask, 40) if wr_en else 0
             returned = {}
             for sc in range(2):
                 sc_wr = bits(wr_en, sc * 8, 8)
