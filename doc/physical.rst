@@ -1112,8 +1112,8 @@ Gate-level results
 Runs of 2026-12-22 on the shared machine, beside layouts of other units. All
 of them ran on the reduced netlist of ``lmb_top`` that ``make synth-gate``
 wrote from the source copy of 00:52:45 UTC (874,075 cells, see
-`Reduced netlist`_), whose ``rtl`` folder is the same as that of this
-version, with ``NETLIST=build/gate_synth/results/asap7/lmb_top/base/1_2_yosys.v``
+`Reduced netlist`_), whose ``rtl`` folder is that of this version except
+for the beat queue of ``lmb_phyif``, which got its backlog RAM later, with ``NETLIST=build/gate_synth/results/asap7/lmb_top/base/1_2_yosys.v``
 and ``GATE_MEMORY_GB=16``. None was tried at the default of 12 GB. Times are
 wall time and CPU time (user and system) of the whole target, and memory is
 the peak resident size of its largest process.
