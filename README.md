@@ -98,11 +98,10 @@ Each figure is a measurement of the make target named beside it, against
 its target. The tests print each figure as a `FIGURE` line
 and assert its target, and `make figures` collects the lines of the last
 `make test` into `build/figures.txt`. The figures of `make test` and `make
-ci` below are those of the `.ci/run` of commit 88b7d2f that started on 22
-December 2026 at 01:21 UTC, on a clean clone with an empty HOME, on eight
-cores, which passed every check. The one commit after it changed how the
-planted-fault tool finds a CPU stop and added a runner test for that. The
-whole-design figures are those of `make synth` on the copy named in the row.
+ci` below are those of the `.ci/run` of commit ad3b80e that started on 22
+December 2026 at 04:04 UTC, on a clean clone with an empty HOME, which passed
+every check (see CI time). The whole-design figures are those of `make synth`
+on the copy named in the row.
 
 | Figure | Measured | Target | Measured by |
 |---|---|---|---|
@@ -112,8 +111,9 @@ whole-design figures are those of `make synth` on the copy named in the row.
 | Downstream link bytes per read, packets of eight reads in 64 KB | 8.000 | at most 8 | `make test`, `dv/top/test_perf.py` link_overhead |
 | Upstream link occupancy at the random-read figure | 100.0% (72.8% in the mix run) | none | `make test`, `dv/top/test_perf.py` bandwidth_read |
 | 256-byte reads to one bank, data-bus occupancy | 57.2% (bursts of a request 12 tCK apart, requests 20 tCK apart, where the DRAM allows 66.7%) | none (the test's floor of 63.3% is missed and listed) | `make test`, `dv/top/test_perf.py` single_bank_stream |
+| Random 64-byte reads with the PHY read delay at the bound of the PHY ports (114 memory cycles at CL 36), data-bus occupancy, lower sub-channel | 53.7% (sub-channel 1: 57.0%) | none | `make test`, `dv/top/test_phy_delay.py` longest_delay_read_bandwidth |
 | Timing-set commit under full random-read load, memory cycles (upper bound of the specification's count) | 224 (window 182) | within 1,000 | `make test`, `dv/top/test_reconfig.py` commit_latency |
-| RTL line and branch coverage, whole suite of CI | 98.9% of lines and 99.3% of branches. Every unit is at 93.4% of lines and 96.0% of branches or more, and every cover point of the test plan and every RTL cover property is hit | at least 90% | `make ci` (`make test`, then `make coverage`, doc/coverage.rst) |
+| RTL line and branch coverage, whole suite of CI | 98.9% of lines and 99.3% of branches. Every unit is at 93.4% of lines and 96.6% of branches or more, and every cover point of the test plan and every RTL cover property is hit | at least 90% | `make ci` (`make test`, then `make coverage`, doc/coverage.rst) |
 | Whole design at the slow corner before layout, worst setup slack, ps (copy of 2026-12-21 17:34:02 UTC) | memory clock +50.4 (worst path inside lmb_admit, +478.1 in lmb_sched and +630.2 in lmb_timing), link clock +313.4, register clock +203.6. No endpoint fails, hold is positive at both corners (smallest +3.1 at BC), and the netlist has 1,575,633 cells. `lmb_pktdec`, `lmb_rdret` and `lmb_cfg` changed after that copy, and each meets its clocks when synthesized alone on the landed sources (smallest setup slack +204.3 ps, `lmb_cfg` on the register clock) | 0 or more | `make synth` (doc/physical.rst, Whole design) |
 
 ## Layout
@@ -181,37 +181,28 @@ holds a lock of its own there (doc/flow.rst, Build folder).
 
 ### CI time
 
-Two `.ci/run` of one version (the merge of the scheduler test of a burst
-waiting beside a granted offer) ran on 21 December 2026 on clean clones with an
-empty HOME. Every check passed in both: `make test` (340 tests passed,
-`single_bank_stream` and `test_pktdec_two_lanes` failed as expected), `make
-figures`, `make coverage`, `make lint`, `make elab`, `make formal` (six tasks)
-and `make mutants-ci` (24 killed, 5 proved equivalent, M009 survived as
-waived). The first had the eight cores of an otherwise idle machine. The
-second was held to two cores with `taskset -c 0,1`, while a layout and unit
-tests ran on the other six. The times are those that `make ci` printed, and
-the whole `.ci/run` took two to four seconds more than `make ci`.
+The `.ci/run` of this version (commit ad3b80e, after which only documents
+changed) started on 22 December 2026 at 04:04 UTC on a clean clone with
+an empty HOME, on eight cores that it shared with a layout of six flow
+threads, and passed every check in 1,363 s. The times are those that `make ci`
+printed.
 
-| Part | Eight cores, wall s | Eight cores, CPU s | Two cores, wall s | Two cores, CPU s |
-|---|---|---|---|---|
-| `make ci` in all | 762 | 5,316 | 2,667 | 5,295 |
-| `make test` | 760 | 3,622 | 2,666 | 3,449 |
-| `make test`: model builds | 438 | 1,673 | 1,494 | 1,692 |
-| `make test`: test runs | 322 | 1,925 | 1,172 | 1,745 |
-| `make mutants-ci`, beside the tests | 744 | 1,320 | 2,590 | 1,438 |
-| `make formal`, beside | 200 | 174 | 745 | 190 |
-| `make elab`, beside | 236 | 120 | 808 | 127 |
-| `make lint`, beside | 176 | 78 | 727 | 89 |
+| Part | Wall s | CPU s |
+|---|---|---|
+| `make ci` in all | 1,361 | 6,858 |
+| `make test` (393 passed, 3 expected failures) | 1,358 | 4,758 |
+| `make test`: model builds | | 2,229 |
+| `make test`: test runs | | 2,529 |
+| `make mutants-ci`, beside the tests (24 killed, 5 proved equivalent, M009 survived as waived) | 1,311 | 1,572 |
+| `make formal`, beside (six tasks) | 441 | 278 |
+| `make elab`, beside | 389 | 148 |
+| `make lint`, beside | 296 | 98 |
 
-The `.ci/run` of this version, with the tests, fixes and tools that came after
-the two runs above, started on 22 December 2026 at 01:21 UTC on a clean clone
-with an empty HOME, on the eight cores of an otherwise idle machine, and
-passed every check in 861 s. `make ci` printed 859 s and
-6,013 CPU s (`make test` 857 s with model builds of 512 s, `make mutants-ci`
-835 s with 24 killed, 5 proved equivalent and M009 survived as waived, `make
-formal` 279 s, `make elab` 261 s, `make lint` 188 s). `make test` ran 356
-tests, and `single_bank_stream` failed as expected. This version has not been
-run on two cores.
+The expected failures are `single_bank_stream`, `ecc_counts_flood` and
+`test_maint_delay[all]` (see Known issues). An earlier version (0a0b33d, 21
+December), with about 1,500 CPU s less work in `make ci`, took 762 s on eight
+idle cores and 2,667 s when held to two cores with `taskset -c 0,1`. This
+version has not been run on two cores.
 
 Every model is built with only its ports public, because with every signal
 public and writable Verilator evaluates all logic that reads such a signal on
@@ -288,5 +279,7 @@ built or a weakness that was found, with its reason.
 | Reduced layouts miss full-size fan-out | At layout size a limit bit of `lmb_timing` drives 16 bank trackers instead of 64, so a reduced layout does not show every full-size path. |
 | Gate-level test and X check at reduced size only | Both checks ran only on the reduced lmb_top netlist of `make synth-gate` (874,075 cells from the source copy of 2026-12-22 00:52:45 UTC, which holds the RTL of this version but for the backlog RAM of the beat queue of lmb_phyif, 8 slots, 16 read tags and 8 initialization entries, ports and address map unchanged), with `GATE_MEMORY_GB=16`. `make gls` passes `random_data` there in Icarus, which brings the block up and checks 500 random reads and writes of 32 to 256 bytes against the reference model in 7,307 ns simulated. The compile (`make gls-compile`) took 84 s and 89 CPU s at a peak of 10.6 GB, the run 2,151 s and 2,144 CPU s at 3.9 GB, within the 3,600 s of `GATE_TIMEOUT`, and the shorter `short_data` passes in 933 s. `make gls-selftest` passes, so with one response data bit tied in a copy of the netlist `make gls` fails on scoreboard errors. `make xcheck` passes there too (155 control output bits X before reset and all known after it, compile 81 s at 10.6 GB and run 175 s at 3.9 GB), and `make xcheck-selftest` passes. Neither check has run on the full-size netlist of `make synth` (1,575,633 cells). From the cost per cell Icarus needs about 19 GB to compile it, which the 24 GB machine cannot give beside its other jobs, and the whole-design `make synth` takes about two hours. Verilator needs about 24 GB for even the reduced netlist, so `make gls` runs lmb_top in Icarus (`GLS_SIM`). Both targets take the netlist of `make synth` unless `NETLIST` names the reduced one. |
 | Gate-level checks are functional only | Both simulators ignore the delays of the ASAP7 cell models, and an X reported by `make xcheck` must be traced to its flop, because a gate passes an X that its other inputs would mask. `make xcheck` samples the outputs from 16 memory cycles after reset, so a flop without reset that is loaded with known values before then is not found. In `make xcheck-selftest` the X on `dram_reset_n_o` lasted only three checked cycles. |
+| Unused PHY write beats not checked for X at gate level | The top-level testbench reads only the enabled and unmasked beats of `phy_wr_data_o` and `phy_wr_mask_o`, because the DRAM model stores nothing else, so in the Icarus run of `make gls` an unknown bit in an unused or masked beat is not reported. An unknown bit in a beat that is used fails the test. |
+| Two-core CI time not measured for this version | The `.ci/run` of this version took 1,363 s on eight shared cores with 6,858 CPU s in `make ci`. An earlier version with 5,316 CPU s took 2,667 s on two cores, so this one is expected to need about 3,500 s there, within the 7,000 s that CI has, but it has not been run on two cores. |
 | One burst chain at a time | A pick that issues beside a running chain does not start a chain of its own, and when a maintenance offer is granted and the chain may use only the offer's slot, no column issues in that cycle. The cover property `c_column_waits_for_offer` of the issue stage marks that cycle. The scheduler unit test `test_column_waits_for_offer` reaches it (10 hits in the coverage of `make ci`) with T_PPD raised to 10, and checks that the waiting read's bursts all issue in order. |
 | Water marks at the reduced gate-level size | At the 8 slots of `make synth-gate` both water-mark reset values are cut to 8, so a write drain lasts one cycle. The reduced size of `lmb_phyif` (one sub-channel) is lint-checked only and was never simulated, while those of `lmb_rdret` and `lmb_pktdec` run their unit tests. |
