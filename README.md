@@ -114,7 +114,7 @@ on the copy named in the row.
 | Random 64-byte reads with the PHY read delay at the bound of the PHY ports (114 memory cycles at CL 36), data-bus occupancy, lower sub-channel | 53.7% (sub-channel 1: 57.0%) | none | `make test`, `dv/top/test_phy_delay.py` longest_delay_read_bandwidth |
 | Timing-set commit under full random-read load, memory cycles (upper bound of the specification's count) | 224 (window 182) | within 1,000 | `make test`, `dv/top/test_reconfig.py` commit_latency |
 | RTL line and branch coverage, whole suite of CI | 98.9% of lines and 99.3% of branches. Every unit is at 93.4% of lines and 96.6% of branches or more, and every cover point of the test plan and every RTL cover property is hit | at least 90% | `make ci` (`make test`, then `make coverage`, doc/coverage.rst) |
-| Whole design at the slow corner before layout, worst setup slack, ps (copy of 2026-12-21 17:34:02 UTC) | memory clock +50.4 (worst path inside lmb_admit, +478.1 in lmb_sched and +630.2 in lmb_timing), link clock +313.4, register clock +203.6. No endpoint fails, hold is positive at both corners (smallest +3.1 at BC), and the netlist has 1,575,633 cells. `lmb_pktdec`, `lmb_rdret` and `lmb_cfg` changed after that copy, and each meets its clocks when synthesized alone on the landed sources (smallest setup slack +204.3 ps, `lmb_cfg` on the register clock) | 0 or more | `make synth` (doc/physical.rst, Whole design) |
+| Whole design at the slow corner before layout, worst setup slack, ps (copy of 2026-12-21 17:34:02 UTC) | memory clock +50.4 (worst path inside lmb_admit, +478.1 in lmb_sched and +630.2 in lmb_timing), link clock +313.4, register clock +203.6. No endpoint fails, hold is positive at both corners (smallest +3.1 at BC), and the netlist has 1,575,633 cells. `lmb_pktdec`, `lmb_rdret`, `lmb_cfg` and `lmb_phyif` changed after that copy, and each meets its clocks when synthesized alone on the sources of this version (smallest setup slack +204.3 ps, `lmb_cfg` on the register clock) | 0 or more | `make synth` (doc/physical.rst, Whole design) |
 
 ## Layout
 
@@ -230,7 +230,7 @@ built or a weakness that was found, with its reason.
 
 | Item | Reason |
 |---|---|
-| Whole design timed before layout only | `make synth` of the RTL before the last changes to `lmb_pktdec`, `lmb_rdret` and `lmb_cfg` (hierarchy kept, area script, timed after the flow's electrical repair) meets all three clocks at the slow corner with +50.4 ps on the memory clock, the smallest margin, on a path inside lmb_admit (doc/physical.rst, Whole design). The netlist is not sized for speed, wires are estimated from wire-load models, and no layout of the whole design exists, so the margin after placement and routing is not known. |
+| Whole design timed before layout only | `make synth` of the RTL before the last changes to `lmb_pktdec`, `lmb_rdret`, `lmb_cfg` and `lmb_phyif` (hierarchy kept, area script, timed after the flow's electrical repair) meets all three clocks at the slow corner with +50.4 ps on the memory clock, the smallest margin, on a path inside lmb_admit (doc/physical.rst, Whole design). The netlist is not sized for speed, wires are estimated from wire-load models, and no layout of the whole design exists, so the margin after placement and routing is not known. |
 | Whole design maps only with the ABC area script | With the speed script and a flattened design the final mapping of the whole design did not finish, so `syn/config.mk` keeps the hierarchy and uses the area script. The slack figures are thus of a netlist not sized for speed. |
 | Area | The whole design is 1,575,633 cells in `make synth` of the copy of 17:34 UTC (lmb_queues 394,041, lmb_timing 318,288, lmb_sched 315,296, lmb_rdret 157,978). Past 40,000 cells, layout runs at reduced sizes (doc/physical.rst, Layout). |
 | Maintenance commands wait for the yield | The offers of lmb_refresh are registered, and the scheduler grants an offer only once the yield it registered from the previous cycle's offer keeps requests off the rank. A refresh, precharge, mode write, ZQ command, PDE or SRE whose offer is shown alone is therefore on `cmd_o` one memory cycle after the first cycle in which the DDR5 timing allows it, or two when its rank has a command on `cmd_o` in that cycle, that is two or three cycles after `timing_ok_i` first permits it. PDX and SRX need no yield and issue in the first allowed cycle. `dv/unit/sched/test_maint_delay.py` (`make test`, figures from a run of its two nodes alone) measured this against the DDR5 checker of `dv/common` under host traffic with power-down, ZQ calibration, retirements and a refresh-mode change. Of 571 such commands, 524 took one cycle, 34 PREsb and REFsb took two behind a command to another bank index of their rank, and the 13 PDX and SRX none (doc/sched.rst, Results). |
@@ -266,7 +266,7 @@ built or a weakness that was found, with its reason.
 | Planted fault M009 waived | The reset value of free `lmb_queues_wrq` entries can be seen only across the queues and the scheduler, which masks invalid entries, so no test can see it, and an eqy proof on earlier sources did not finish. It is the only waiver. |
 | Admission proofs of the planted faults are long | The eqy proofs of M010, M012 and M013 are single ABC runs (167 to 212 CPU s each in the `make mutants-ci` of the `.ci/run` of 22 December 01:21 UTC). Their limit is 30 minutes of CPU time per process, so a busy machine slows them but cannot stop them, with four hours of wall time as a backstop. |
 | Mode write after self-refresh exit in 2x mode | The specification makes the mode write the first command after SRX, so no refresh can pair the counts first, and the 2x refresh counts can be odd at that write. The DDR5 pairing rule was not checked for this case. |
-| Layout finished for five units, one of them failing hold | `make pnr`, one unit at a time, laid out `lmb_sched` (18,622 cells from synthesis at one sub-channel, 16 slots and two bank groups) and `lmb_timing` (53,797 cells at one sub-channel and two bank groups) on the sources of this version, each with every net routed, no DRC violation and positive slack at both corners (setup +87.9 and +53.7 ps at WC, hold +6.5 and +4.8 ps at BC). The full-size `lmb_refresh` is clean as well (+69.3 ps, +4.9 ps). `lmb_link` at full size has every net routed and no DRC violation, but one hold path at BC fails by 39.0 ps, from a receive register into the write data pin of the read buffer's register file macro, which the flow's last hold repair (after global routing) saw passing. This was its second layout. `syn/config.mk` now repairs its hold to 50 ps, which no layout has tried yet. The clean layout of `lmb_phyif` (+154.8 ps, +1.4 ps) is of its beat queue before the backlog RAM. `lmb_admit`, `lmb_queues`, `lmb_wdata` and `lmb_cfg` have not been laid out (doc/physical.rst, Layout results). |
+| Layout finished for six units, one of them failing hold | `make pnr`, one unit at a time, laid out `lmb_sched` (18,622 cells from synthesis at one sub-channel, 16 slots and two bank groups), `lmb_timing` (53,797 cells at one sub-channel and two bank groups) and `lmb_admit` (32,159 cells at 16 slots and two bank groups) on the sources of this version, each with every net routed, no DRC violation and positive slack at both corners (setup +87.9, +53.7 and +19.6 ps at WC, hold +6.5, +4.8 and +6.6 ps at BC). The full-size `lmb_refresh` is clean as well (+69.3 ps, +4.9 ps). `lmb_link` at full size has every net routed and no DRC violation, but one hold path at BC fails by 39.0 ps, from a receive register into the write data pin of the read buffer's register file macro, which the flow's last hold repair (after global routing) saw passing. This was its second layout. `syn/config.mk` now repairs its hold to 50 ps, which no layout has tried yet. The clean layout of `lmb_phyif` (+154.8 ps, +1.4 ps) is of its beat queue before the backlog RAM. `lmb_queues`, `lmb_wdata` and `lmb_cfg` have not been laid out (doc/physical.rst, Layout results). |
 | Two units too large to lay out at their layout sizes | Measured with `make pnr-cells` on this version, `lmb_rdret` has 79,553 standard cells and 32 macros at one sub-channel, 8 slots and a 32-entry RD queue, and `lmb_pktdec` 58,251 at two read lanes, against about 40,000 for a unit layout. The packer, the two data crossings and the read capture of `lmb_rdret` do not scale with any package size, and neither do the write-class aligner and decoder of `lmb_pktdec`, so neither unit has been laid out. `lmb_timing` at 53,797 cells routed with a peak of 16.4 GB at six flow threads, so `lmb_pktdec` may fit a run that has the machine to itself, while `lmb_rdret` does not. A smaller top, such as the link-domain half of `lmb_rdret`, has not been tried. `lmb_cfg` is at 43,857 cells. |
 | PHY read delay bound checked at the top level with one seed | The interface specification bounds the time from a RD on CA to its last beat on `phy_rd_data_i` at 125 memory cycles (doc/interface.rst, Timing of the PHY ports). The top-level testbench returns each read beat a fixed number of memory cycles after its cycle on `phy_rd_en_o`, two unless a test sets another PHY delay. In `make test`, `test_phy_delay` runs 500 random reads and writes of 32 to 256 bytes with the delay at the longest that the bound allows, 114 memory cycles at CL 36 and 93 at CL 120 (with `T_RTW` raised to 96), and at 57 at CL 36. The reference model checks every response, and the test checks that every RD's last beat comes within the bound and that at the longest delay some RD takes all of it. At 114 up to 63 RDs of a sub-channel were unanswered at the PHY ports, one below the read capture's depth of 64. `make test` runs seed 1 and `make regress` seeds 2 and 3 as well, all on the reset timing set but for `T_RTW` at CL 120. The read capture's unit tests hold each RD queue at its depth and one past it (`test_rdret_at_depth`, `test_rdret_layout_at_depth`). |
 | CWL above 38 run at the top level at CWL 118 only | `LAT` allows CWL from 28 to 120, and the beat queue of `lmb_phyif` holds the WR sectors that can wait at the largest CWL (doc/phyif.rst, Beat queue). The unit test of `lmb_phyif` runs every CWL from 28 to 120 with BL16 WRs every 8 tCK, and fills the queue at CWL 120. At the top level, `test_phy_delay` longest_delay_data_largest_cl_and_cwl runs CWL 118 at CL 120 and the other tests CWL 34 and 38, so CWL 120 and the CWLs from 39 to 117 run in the unit test only. |
