@@ -832,6 +832,18 @@ tried in a layout.
 at both corners. Its worst setup path runs from ``cmd_i`` into the quiet
 counter of a sub-channel.
 
+A layout of ``lmb_wdata`` at full size (source copy of 2026-12-22 04:41 UTC)
+had not finished when this version was handed over, and has no row. After
+clock tree synthesis 971 endpoints failed setup, and the flow's repair left a
+worst slack of -554 ps at WC (``4_cts_final.rpt``), on a path from ``cmd_i``
+through the bank arbitration of the early WR read (doc/wdata.rst) to
+``wdat_ready_o``. The input delay of ``cmd_i`` counts from the clock pin of
+the register that its earliest path reaches, 420 ps of insertion delay after
+the ideal edge, while ``wdat_ready_o`` is driven by no register and keeps the
+ideal edge (see `Constraints`_). A path from port to port thus carries the
+insertion delay on top of both port delays. Both the constraint step and the
+early read need another look before the next attempt.
+
 What has not been run
 ---------------------
 
@@ -841,7 +853,7 @@ What has not been run
   settings. Their figures come from the whole-design run above.
 - A layout of the whole design, so the margins of `Whole design`_ after
   placement and routing are not known.
-- A layout of ``lmb_wdata``, ``lmb_queues``, ``lmb_cfg``,
+- A finished layout of ``lmb_wdata``, and a layout of ``lmb_queues``, ``lmb_cfg``,
   ``lmb_rdret`` and ``lmb_pktdec``, of ``lmb_phyif`` with the backlog RAM of
   its beat queue, and of ``lmb_link`` with its hold margin.
 - The top-level test (``make gls``) and the X check (``make xcheck``) on
