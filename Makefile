@@ -399,6 +399,9 @@ VVP ?= vvp
 GATE_TIMEOUT ?= 3600
 GATE_MEMORY_GB ?= 12
 GATE_TIME := $(shell [ -x /usr/bin/time ] && echo '/usr/bin/time -f "%e s, %U user and %S system CPU s, %M KB peak"')
+# Address-space limit of a gate run, and lmb_gate.py held to its wall time
+GATE_LIMIT = ulimit -v $$(( $(GATE_MEMORY_GB) * 1024 * 1024 ))
+GATE_PY = $(GATE_TIME) timeout $(GATE_TIMEOUT) $(PYTHON) dv/gate/lmb_gate.py
 
 .PHONY: gls gls-compile gls-selftest xcheck xcheck-compile xcheck-selftest synth-gate gate-rtl
 
@@ -423,24 +426,20 @@ synth-gate:
 
 gate-rtl:
 	@mkdir -p $(GATE)
-	ulimit -v $$(( $(GATE_MEMORY_GB) * 1024 * 1024 )); \
-	LMB_BUILD=$(BUILD) $(GATE_TIME) timeout $(GATE_TIMEOUT) $(PYTHON) dv/gate/lmb_gate.py --rtl \
-	  $(addprefix --define ,$(GATE_SIZES)) \
+	$(GATE_LIMIT); $(GATE_PY) --rtl $(addprefix --define ,$(GATE_SIZES)) \
 	  --cells $(ASAP7_CELLS) --top lmb_top --tests dv/top --module $(GLS_MODULE) --testcase $(GLS_TESTCASE) \
 	  --opt=$(GLS_OPT)
 
 gls: $(NETLIST)
 	@mkdir -p $(GATE)
-	ulimit -v $$(( $(GATE_MEMORY_GB) * 1024 * 1024 )); \
-	LMB_BUILD=$(BUILD) $(GATE_TIME) timeout $(GATE_TIMEOUT) $(PYTHON) dv/gate/lmb_gate.py --netlist $(NETLIST) \
+	$(GATE_LIMIT); $(GATE_PY) --netlist $(NETLIST) \
 	  --cells $(ASAP7_CELLS) --simulator $(GLS_SIM) --top $(GLS_TOP) --tests $(GLS_TESTS) --module $(GLS_MODULE) \
 	  --testcase $(GLS_TESTCASE) --opt=$(GLS_OPT)
 
 # The Icarus compile alone, which needs about three times the memory of the run
 gls-compile: $(NETLIST)
 	@mkdir -p $(GATE)
-	ulimit -v $$(( $(GATE_MEMORY_GB) * 1024 * 1024 )); \
-	LMB_BUILD=$(BUILD) $(GATE_TIME) timeout $(GATE_TIMEOUT) $(PYTHON) dv/gate/lmb_gate.py --netlist $(NETLIST) \
+	$(GATE_LIMIT); $(GATE_PY) --netlist $(NETLIST) \
 	  --cells $(ASAP7_CELLS) --simulator icarus --compile-only --top $(GLS_TOP)
 
 # Self-test of make gls, outside CI. In a copy of NETLIST one data bit of the response
@@ -475,7 +474,7 @@ XCHECK_VVP = $(GATE)/xcheck_$(shell echo $(abspath $(NETLIST)) | md5sum | cut -c
 
 $(XCHECK_VVP): $(NETLIST) dv/gate/tb_xcheck.sv
 	@mkdir -p $(GATE)
-	@echo "xcheck: compiling $(NETLIST)"; ulimit -v $$(( $(GATE_MEMORY_GB) * 1024 * 1024 )); \
+	@echo "xcheck: compiling $(NETLIST)"; $(GATE_LIMIT); \
 	$(GATE_TIME) timeout $(GATE_TIMEOUT) $(IVERILOG) -g2012 -o $@ -s tb_xcheck \
 	  dv/gate/tb_xcheck.sv $(NETLIST) $$(sed 's#$${LMB_ROOT}#$(LMB_ROOT)#' rtl/sim_models.f) $(CELL_MODELS) \
 	  > $(GATE)/xcheck_compile.log 2>&1; rc=$$?; \
@@ -486,7 +485,7 @@ $(XCHECK_VVP): $(NETLIST) dv/gate/tb_xcheck.sv
 xcheck-compile: $(XCHECK_VVP)
 
 xcheck: $(XCHECK_VVP)
-	@ulimit -v $$(( $(GATE_MEMORY_GB) * 1024 * 1024 )); \
+	@$(GATE_LIMIT); \
 	$(GATE_TIME) timeout $(GATE_TIMEOUT) $(VVP) -n $(XCHECK_VVP) > $(GATE)/xcheck.log 2>&1; rc=$$?; \
 	grep -E "^xcheck:|s, [0-9]+ KB peak" $(GATE)/xcheck.log; \
 	if [ $$rc -eq 124 ]; then echo "xcheck: FAIL, stopped after $(GATE_TIMEOUT) s"; exit 1; fi; \
