@@ -822,9 +822,11 @@ served meanwhile.
 A commit that lowers ``PULLIN`` or ``POSTPONE`` does not undo refreshes
 already issued. A debt below the new ``-PULLIN`` is left to rise with the
 due points, and no refresh is pulled in until it is above it again. A debt
-above the new ``POSTPONE`` is refreshed at once, as at the limit. Until the
-debt is down to the new ``POSTPONE``, the old ``POSTPONE`` + 1 bounds it, and
-the new limits hold from then on.
+above the new ``POSTPONE`` is refreshed at once, as at the limit, but each
+REFab takes ``T_RFC``, so a due point can pass before the debt is paid down.
+Until the debt is down to the new ``POSTPONE``, it is bounded by the larger of
+the old and new ``POSTPONE`` + 1, where the old value is the one in force
+before the commit, and by the new limits from then on.
 
 Same-bank refresh
 ~~~~~~~~~~~~~~~~~
