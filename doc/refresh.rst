@@ -412,29 +412,35 @@ Results
 
    * - Run
      - Result
-   * - ``dv/unit/refresh`` (five test groups and the flagged case)
+   * - ``dv/unit/refresh`` (six test groups and the flagged case), in the
+       ``make test`` of the ``.ci/run`` of commit 730cb82
      - All pass
-   * - Line and branch coverage in ``make ci`` (``make coverage`` on the
-       runs of ``make test``), before the change of the offer choice and
-       before the retirement wake and the pairing after SRX
-     - 104 of 106 lines (98.1%) and 125 of 126 branches (99.2%). Not reached:
-       a single-index REFsb in a mode change, a ZQCal Start that falls due
-       while no refresh has room, and the saturation of the debt
-   * - ``make synth SYNTH_TOPS=lmb_refresh``, slow corner, before layout
-       (Physical design, Whole design), before the retirement wake and the
-       pairing after SRX
+   * - Line and branch coverage in the ``make ci`` of the same run
+       (``make coverage`` on the runs of ``make test``)
+     - 113 of 114 lines (99.1%) and 137 of 138 branches (99.3%). Not reached:
+       a ZQCal Start that falls due while no refresh has room, and the
+       saturation of the debt
+   * - ``make pnr PNR_TOPS=lmb_refresh``, full size, source copy of
+       2026-12-23 04:29:27 UTC (Physical design, Layout results)
+     - 13,184 cells from synthesis and 15,567 after layout, every net routed,
+       no DRC violation. Worst setup slack +13.8 ps at the slow corner, from
+       ``timing_ok_i`` to ``maint_o``, port to port, and +43.9 ps into a
+       register (the level register of a sub-channel). Worst hold slack
+       +9.5 ps at the fast corner, from ``rst_ni`` to a reset pin
+   * - ``make synth`` of ``lmb_top``, slow corner, before layout, source copy
+       of 2026-12-23 02:36:28 UTC (commit 29b1ef0), before the retirement
+       wake and the pairing after SRX (Physical design, Whole design)
+     - 12,468 cells in the block and no failing endpoint. The worst setup
+       path ending in the block has +445.5 ps, from the offer of rank 0
+       (``offer_o``) into the level register (``levels_q``) of sub-channel 0
+   * - ``make synth SYNTH_TOPS=lmb_refresh``, slow corner, before layout, on
+       the ``lmb_refresh`` RTL of commit 201de48, before the retirement wake
+       and the pairing after SRX
      - 12,854 cells and no failing endpoint. The worst setup path has
        +145.2 ps, from ``cmd_i`` into the data-due counters (``quiet_q``) of
        sub-channel 0, and the worst through the offer choice +224.0 ps, from
        ``timing_ok_i`` to ``maint_o``
-   * - ``make synth`` of ``lmb_top``, slow corner, before layout, before the
-       change of the offer choice and the retirement wake (Physical design,
-       Whole design)
-     - 12,507 cells in the block and no failing endpoint. The worst setup
-       path ending in the block has +419.2 ps, between the data-due
-       counters (``quiet_q``) of sub-channel 1
-   * - ``make pnr PNR_TOPS=lmb_refresh``, full size, before the change of the
-       offer choice and the retirement wake (Physical design, Layout results)
-     - 15,069 cells, every net routed, no DRC violation, worst setup slack
-       +69.3 ps at the slow corner and worst hold slack +4.9 ps at the fast
-       corner
+
+Commit 730cb82 holds the ``lmb_refresh`` RTL and unit tests of this version,
+and the source copy of the layout holds its RTL. The two synthesis rows are
+of earlier RTL.
