@@ -770,8 +770,10 @@ issued in the window (16 for BL16, 8 for BC8) over eight beats per memory
 cycle. The window runs from cycle 2,000 to cycle 20,000, about eight refresh
 intervals, with ``lmb_refresh`` at its reset settings. The figures come from
 the ``dv/unit/sched`` tests in the ``make test`` of the ``.ci/run`` of commit
-88b7d2f (22 December 2026, 01:21 UTC), and were read from the node logs in
-``build/logs``, where each test prints them. The file
+730cb82 (23 December 2026, 04:46 UTC), and were read from the node logs in
+``build/logs``, where each test prints them. That commit holds the scheduler
+RTL and unit tests of this version, but for the condition of the cover
+``c_drain_meets``. The file
 ``build/unit_sched/figures.txt`` is not used for this, because every run and
 every worker appends to it. Every figure below was the same with
 ``lmb_timing`` and with the Python timing model.
@@ -784,16 +786,16 @@ every worker appends to it. Every figure below was the same with
      - Sub-channel 1
      - REFab in window
    * - Random 64-byte reads, queues kept full
-     - 94.2%
+     - 96.1%
      - 93.9%
      - 22
    * - Random 64-byte reads, one new read per cycle
-     - 94.3%
-     - 94.6%
-     - 23
+     - 95.5%
+     - 96.3%
+     - 22
    * - Random 64-byte reads and writes, 2:1
-     - 91.4%
-     - 89.6%
+     - 91.0%
+     - 90.3%
      - not counted
 
 A rank held for refresh at its limit behind row hits got its REFab at most
@@ -838,15 +840,15 @@ later, and a bank index held for REFsb at most 13 cycles later. In the
 eight-bank-group streams of ``test_chain_streams``, the 256-byte row-hit reads
 filled 99.8% of the data bus and the 256-byte writes of the drain 91.4%.
 
-``test_maint_delay`` runs in ``make test``, and the figures below are from a
-run of its two nodes alone. Of the 646 maintenance commands, 463 had their
-offer shown from the cycle it was made until its grant. Of those, 407 were on
+``test_maint_delay`` runs in ``make test``, and its two nodes printed the
+figures below in the same run. Of the 645 maintenance commands, 461 had their
+offer shown from the cycle it was made until its grant. Of those, 417 were on
 ``cmd_o`` one memory cycle after the first cycle the DDR5 checker allowed
-them, 44 PREsb and REFsb two cycles after it, behind a command of their rank
-to another bank index, and the 12 PDX and SRX in that cycle. The other 183
+them, 29 PREsb and REFsb two cycles after it, behind a command of their rank
+to another bank index, and the 15 PDX and SRX in that cycle. The other 184
 had the other rank's offer shown in their place for a while. Six of them
-were passed over, and they got their place one cycle (four offers) or two
-cycles (two PREab) later. Counted from its place, each of the 183 met the
+were passed over, and they got their place one cycle (five offers) or two
+cycles (one REFab) later. Counted from its place, each of the 184 met the
 same bound, so both nodes pass.
 
 .. list-table::
@@ -858,40 +860,40 @@ same bound, so both nodes pass.
      - Offer alone, cycles (count)
      - Behind the other rank's offer, cycles from the place (count)
    * - PREab
-     - 115
-     - 1 (64)
-     - 1 (51), two passed over
-   * - REFab
-     - 112
-     - 1 (68)
+     - 107
+     - 1 (63)
      - 1 (44), one passed over
+   * - REFab
+     - 110
+     - 1 (69)
+     - 1 (41), four passed over
    * - PREsb
-     - 150
-     - 1 (117), 2 (22)
-     - 1 (6), 2 (5), one passed over
+     - 146
+     - 1 (123), 2 (12)
+     - 1 (10), 2 (1)
    * - REFsb
-     - 160
-     - 1 (124), 2 (22)
-     - 1 (12), 2 (2)
+     - 164
+     - 1 (129), 2 (17)
+     - 1 (14), 2 (4)
    * - MRW
      - 8
      - 1 (1)
      - 1 (7)
    * - ZQCal Start
-     - 38
-     - 1 (14)
-     - 1 (24)
+     - 40
+     - 1 (12)
+     - 1 (28), one passed over
    * - ZQCal Latch
-     - 38
-     - 1 (14)
-     - 1 (24), one passed over
+     - 39
+     - 1 (15)
+     - 1 (24)
    * - PDE
-     - 11
+     - 14
      - 1 (4)
-     - 1 (7), one passed over
+     - 1 (10)
    * - PDX
-     - 10
-     - 0 (10)
+     - 13
+     - 0 (13)
      - none
    * - SRE
      - 2
