@@ -27,9 +27,9 @@ Running the proofs
 ``make formal`` runs every task of every ``formal/*.sby`` file and prints one
 line per task with its result, the depth of a bounded proof, and its wall and
 CPU seconds, for example (from the ``make ci`` in the ``.ci/run`` of commit
-88b7d2f, 22 December 2026, 01:21 UTC)::
+730cb82, 23 December 2026, 04:46 UTC)::
 
-   link_tx order: PASS, bounded proof at depth 18, 47 s, 25 CPU s
+   link_tx order: PASS, bounded proof at depth 18, 67 s, 36 CPU s
 
 A single task runs alone as ``make formal-run-<file>.<task>``, for example
 ``make formal-run-cdc_hold.prove``, and several such targets can be given
@@ -425,11 +425,12 @@ later datapath reset.
      - Result
    * - ``cfg_seq bmc``
      - bounded, depth 22
-     - Pass, in 279 s and 128 CPU s (``make formal`` in the ``make ci`` of
-       the ``.ci/run`` of commit 88b7d2f, beside ``make test``)
+     - Pass, in 705 s and 214 CPU s (``make formal`` in the ``make ci`` of
+       the ``.ci/run`` of commit 730cb82, beside ``make test``, which holds
+       the harness and the sequencer of this version)
    * - ``cfg_seq cover``
      - cover, depth 22
-     - Every cover reached within depth 22, in 51 s and 33 CPU s (the same
+     - Every cover reached within depth 22, in 173 s and 59 CPU s (the same
        run)
 
 Held-data crossing
