@@ -408,6 +408,9 @@ Results
 
 The results below are those of the ``make ci`` in the ``.ci/run`` of commit
 88b7d2f (22 December 2026, 01:21 UTC). The tests ran in its ``make test``.
+The RTL of ``lmb_timing`` and its unit tests have not changed since that
+commit, and in the ``make ci`` of commit 730cb82 the unit's coverage was again
+91 of 91 lines and 52 of 52 branches.
 
 .. list-table::
    :header-rows: 1
