@@ -201,17 +201,16 @@ Results
 -------
 
 The table gives the ``make mutants-ci`` of the ``make ci`` in the
-``.ci/run`` of commit 88b7d2f, which started on 22 December 2026 at 01:21 UTC
-on eight cores. The next commit changed how the tool finds a CPU stop in a
-test's message, and no row of this run ended at a CPU bound. Later changes
-rewrote the lines around M021 and M034 in ``lmb_wdata.sv`` and touched
-``lmb_cfg_regs.sv`` (M028, M029), and the table below predates them. The run had three copies at once and up to three proofs
-beside ``make test``, and four copies once that had ended. Every row has the
-result its status column records, which is 24 killed, five proved equivalent
-and one waived survivor. The CPU seconds are those of the lint, the model
-build and the test run of the row, or of its proof. The test of every killed
-row failed within three seconds, and the proofs took 45 to 210 seconds of
-wall time.
+``.ci/run`` of commit 730cb82, which started on 23 December 2026 at 04:46 UTC
+on eight cores shared with two layouts and other runs. That commit holds the
+RTL of this version but for the condition of one cover property of
+``lmb_sched_cand``, which no row touches. The run had three copies at once
+and up to three proofs beside ``make test``, and four copies once that had
+ended. Every row has the result its status column records, which is 24
+killed, five proved equivalent and one waived survivor. The CPU seconds are
+those of the lint, the model build and the test run of the row, or of its
+proof. The test of every killed row failed within four seconds, and the
+proofs took 90 to 380 seconds of wall time.
 
 .. list-table::
    :header-rows: 1
@@ -227,188 +226,188 @@ wall time.
      - link
      - ``link/test_link.py::test_link``
      - killed
-     - 9
+     - 15
      - testbench check, no INIT while down
    * - M002
      - link
      - ``link/test_link.py::test_link``
      - killed
-     - 10
+     - 18
      - simulated-time bound
    * - M003
      - link
      - ``link/test_link.py::test_link``
      - killed
-     - 10
+     - 17
      - testbench check, 700 flits dropped as duplicates
    * - M004
      - pktdec
      - ``pktdec/test_pktdec.py::test_pktdec``
      - killed
-     - 7
+     - 11
      - RTL assertion ``a_consume_avail``
    * - M005
      - pktdec
      - ``pktdec/test_pktdec.py::test_pktdec``
      - killed
-     - 7
+     - 17
      - cycle watchdog, write flit not taken for 5,000 cycles
    * - M006
      - pktdec
      - ``pktdec/test_pktdec.py::test_pktdec_link_drop``
      - killed
-     - 7
+     - 14
      - testbench check, padding of a cut write not zero
    * - M007
      - pktdec
      - ``pktdec/test_pktdec.py::test_pktdec_link_drop``
      - killed
-     - 8
+     - 12
      - cycle watchdog, write flit not taken for 5,000 cycles
    * - M008
      - queues
      - ``queues/test_queues.py::test_queues``
      - killed
-     - 23
+     - 38
      - testbench check, wrong read data
    * - M009
      - queues
      - ``queues/test_queues.py::test_queues``
      - survived
-     - 44
+     - 97
      - test passed (waived)
    * - M010
      - admit
      - ``m010.eqy``
      - equivalent
-     - 167
+     - 302
      - proof
    * - M011
      - admit
      - ``admit/test_admit.py::test_admit``
      - killed
-     - 11
+     - 18
      - RTL assertion ``a_slot_cand_free``
    * - M012
      - admit
      - ``m012.eqy``
      - equivalent
-     - 175
+     - 285
      - proof
    * - M013
      - admit
      - ``m013.eqy``
      - equivalent
-     - 212
+     - 379
      - proof
    * - M015
      - sched
      - ``sched/test_sched.py::test_sched_model_timing[test_random_mix_closed]``
      - killed
-     - 61
+     - 86
      - RTL assertion ``a_bank_state_tracks`` of the queues
    * - M016
      - timing
      - ``timing/test_timing.py::test_timing``
      - killed
-     - 200
+     - 340
      - testbench check, ACT permission against the model
    * - M017
      - timing
      - ``timing/test_timing.py::test_timing``
      - killed
-     - 78
+     - 119
      - testbench check, ACT permission against the model
    * - M018
      - timing
      - ``timing/test_timing.py::test_timing_column_pair``
      - killed
-     - 73
+     - 111
      - testbench check, ``IssueSameCycle`` never raised
    * - M021
      - wdata
      - ``m021.eqy``
      - equivalent
-     - 239
+     - 491
      - proof
    * - M022
      - rdret
      - ``rdret/test_rdret.py::test_rdret``
      - killed
-     - 11
+     - 13
      - testbench check, wrong packet type
    * - M023
      - rdret
      - ``rdret/test_rdret.py::test_rdret``
      - killed
-     - 10
+     - 15
      - testbench check, wrong read status
    * - M024
      - rdret
      - ``m024.eqy``
      - equivalent
-     - 68
+     - 141
      - proof
    * - M025
      - rdret
      - ``rdret/test_rdret.py::test_rdret``
      - killed
-     - 11
+     - 14
      - testbench check, response against the model
    * - M026
      - phyif
      - ``phyif/test_phyif.py::test_phyif``
      - killed
-     - 7
+     - 10
      - testbench check, initialization commands
    * - M027
      - phyif
      - ``phyif/test_phyif.py::test_phyif``
      - killed
-     - 6
+     - 10
      - testbench check, two ranks selected at once
    * - M028
      - cfg
      - ``cfg/test_cfg.py::test_cfg``
      - killed
-     - 9
+     - 16
      - testbench check, register value
    * - M029
      - cfg
      - ``cfg/test_cfg.py::test_cfg``
      - killed
-     - 10
+     - 16
      - testbench check, uncommitted retirement applied
    * - M030
      - cfg
      - ``cfg/test_cfg.py::test_cfg``
      - killed
-     - 8
+     - 11
      - testbench check, initialization table started twice
    * - M033
      - refresh
      - ``refresh/test_refresh.py::test_refresh[modes]``
      - killed
-     - 9
+     - 12
      - device model, MRW to MR0
    * - M034
      - wdata
      - ``wdata/test_wdata.py::test_wdata``
      - killed
-     - 8
+     - 12
      - cycle watchdog, buffer did not drain
    * - M035
      - sched
      - ``sched/test_sched.py::test_sched_model_timing[test_random_mix_idle]``
      - killed
-     - 41
+     - 63
      - RTL assertion ``a_idle_bank_open``
 
-In all the rows took 1,541 CPU seconds, 861 of them in the five proofs and
-680 in the 25 simulated rows. A row is judged once the ``make test`` beside
+In all the rows took 2,703 CPU seconds, 1,597 of them in the five proofs and
+1,106 in the 25 simulated rows. A row is judged once the ``make test`` beside
 it has written the outcome of its test on the unchanged tree, so the first
-row was judged 569 s after the start and the run ended after 835 s. Most
+row was judged 1,739 s after the start and the run ended after 2,780 s. Most
 of the cost of a killed row is the build of its model, which is why the rows
-of the timing unit, whose model is the largest, cost 73 to 200 CPU seconds
-and most others 6 to 23. The proofs of M010, M012 and M013 are one ABC
-process each (167 to 212 CPU seconds).
+of the timing unit, whose model is the largest, cost 111 to 340 CPU seconds
+and most others 10 to 38. The proofs of M010, M012 and M013 are one ABC
+process each (285 to 379 CPU seconds).
