@@ -292,8 +292,8 @@ three link cycles in the crossing, three in reassembly and the pick, and the
 rest in the packer and its output register. Each case of ``test_rdret`` logs
 the shortest wait of its read responses, from the last beat or the last
 forwarded sector to the response on ``rsp_*``, as ``min read wait``. In the
-``make test`` of the ``.ci/run`` of commit 88b7d2f the shortest over all
-cases was 9.1 link cycles.
+``make test`` of the ``.ci/run`` of commit 730cb82, which holds the read
+return path of this version, the shortest over all cases was 9.1 link cycles.
 
 Assertions
 ----------
@@ -401,7 +401,7 @@ passes when the first case passes and the second fails with ``a_rd_room``
 in its log. Past the bound, the RD that follows the first depth RDs comes in
 the cycle of the first RD's last beat, so depth + 1 RDs are unanswered, and
 the assertion stops the run there. In the ``make test`` of the ``.ci/run``
-of commit 88b7d2f that was 130.9 ns into the test at layout size and
+of commit 730cb82 that was 130.9 ns into the test at layout size and
 247.2 ns at full size. The two cases show that the queue holds exactly
 its depth.
 
