@@ -20,7 +20,7 @@ package lmb_cfg_pkg;
   localparam int unsigned WAIT_LIMIT_W = 17;
 
   // Number of a request for the committed copy. A stale image is at most a few
-  // requests old, far less than the count wraps.
+  // requests old, far from a wrap of the count.
   localparam int unsigned COPY_SEQ_W = 4;
   localparam logic [WAIT_LIMIT_W-1:0] COMMIT_WAIT_RESET = 17'h1_0000;
 
