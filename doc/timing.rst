@@ -464,10 +464,8 @@ reconfiguration sequencer (``mem_cfg_o`` of ``lmb_cfg_seq``) into
 ``flag_close`` of bank group 0 in sub-channel 1.
 
 The bank limits are copied per rank and bank group because of the way the
-area script treats a net with many loads. On earlier sources, with one set of
-bound registers per sub-channel, a single small inverter drove each bound bit
-to the 64 banks of its sub-channel, and most of the worst path was spent in
-it. With the registers in ``lmb_timing`` synthesis could not buffer that net
-at all, and inside ``lmb_timing_sc`` it could but the area script left it
-unbuffered. With a copy per rank and bank group no endpoint failed, and
-that still holds with the look-ahead permissions.
+area script treats a net with many loads. From one set of bound registers per
+sub-channel, the area script drives each bound bit to the 64 banks of the
+sub-channel through a single small inverter, which then takes most of the
+worst path. With a copy per rank and bank group each bit reaches only the
+four banks next to it.
