@@ -48,21 +48,20 @@ There are eight exclusions. Seven are the lines of the constant functions in
 ``lmb_link_crc``, which compute the localparams ``ROWS`` and ``OFFSET``.
 Verilator evaluates them at elaboration, so their points can never count.
 Without these exclusions the link would stay under 90% of its line points.
-With them it reaches all of its 52 line and 92 branch points in ``make ci``.
+With them it reaches all of its 52 line and 92 branch points in the
+``make ci`` of the ``.ci/run`` of commit 730cb82.
 The eighth is the NOP item of ``cmd_allowed`` in the scheduler's command
 checker, because the checker calls that function only for commands other than
 NOP.
 
 Note that Verilator counts no branch or case item whose only statement is
 ``return``. Such a point stays at zero however often a test reaches it, so
-every function is written to return once, at the end. The scheduler's command
-checker was the last to change: its ``cmd_allowed`` and ``bank_state_allows``
-and the scheduler package's ``rank_level`` now assign a result and return it.
-With that rewrite and the checker's own unit test
+every function is written to return once, at the end, as ``cmd_allowed`` and
+``bank_state_allows`` of the scheduler's command checker and ``rank_level`` of
+the scheduler package do. With the checker's own unit test
 (``dv/unit/sched/test_sched_check.py``, described in Command scheduler
-(lmb_sched), Verification), lmb_sched reaches all of its 130 line and 164
-branch points in ``make ci``, where it had fallen short of 90% of its lines
-before.
+(lmb_sched), Verification), lmb_sched reaches all of its 135 line and 180
+branch points in the same ``make ci``.
 
 A figure under the target that the README's known-issues list carries has a
 row in ``dv/coverage/shortfalls.txt`` (unit, line or branch, and the reason).
