@@ -78,7 +78,7 @@ module lmb_phyif_beats
   // Beat queue of encoded write sectors
   // A sector waits at most from WR_DATA_EARLIEST cycles after its WR to the
   // cycle of its last beat, which is latest for a WR in tCK phase 2 at
-  // CWL_MAX, and at most one sector arrives per cycle (doc/phyif.rst).
+  // CWL_MAX, and at most one sector arrives per cycle (PHY interface, Beat queue).
   localparam int unsigned BEATS_PER_TCK = BEATS / PHASES;
   localparam int unsigned LAST_SLOT_TCK = (CMD_SLOTS - 1) * (PHASES / CMD_SLOTS);
   localparam int unsigned SECTOR_LAST_CYCLE =
