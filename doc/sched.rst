@@ -477,7 +477,7 @@ The page policy, page idle time, water marks and QoS map of a sub-channel are
 read from ``cfg_i.sc[sc]`` only in the cycle of the decision that uses them,
 and the sequencer changes them all in one cycle. Every decision is therefore
 taken on one set of settings. A drain that is running when the water marks
-change ends at the new low mark.
+change ends by the rules of `Read and write mode`_ under the new marks.
 
 Patrol scrub reads
 ------------------
