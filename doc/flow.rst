@@ -234,10 +234,11 @@ longest row of all. The table was measured on the design as it is, and
 runs leave in ``$(BUILD)/top_lmb``, so a test whose simulated time changes for
 good gets its row measured again. Two seeds of one test differed by up to
 10% in the run the table comes from (``test_stress`` 42.5 and 46.2 us,
-``random_data_backpressure`` 14.6 and 16.0 us), and in a run of every
+``random_data_backpressure`` 14.6 and 16.0 us). In a run of every
 regression seed, which have no rows of their own, none took more than 1.13
 times the row of its test (``test_stress`` seed 203, 51.9 us), well inside
-the factor of two. The longest test, ``test_scrub`` scrub_pending_write, runs 183 us in 253
+the factor of two. That run was on sources older than commit 9f23965
+(22 December), before the mends of this version. The longest test, ``test_scrub`` scrub_pending_write, runs 183 us in 253
 CPU s (its row in the run-time table), so a hang there fails after about 500
 CPU s instead of the 1,265 s of its CPU bound. Most top-level tests run under
 35 us and fail a hang far sooner.
