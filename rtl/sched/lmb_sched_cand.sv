@@ -112,9 +112,9 @@ module lmb_sched_cand
   assign urgent_any       = |writes_i.overdue;
 
   // Water marks above the slot count act as the slot count. A drain ends at the low mark,
-  // or one slot below the high mark when the marks meet or cross, and it neither ends nor
-  // starts until the mode has been kept for DRAIN_STRETCH cycles. With marks that meet, the
-  // drain would otherwise end and start again in alternate cycles.
+  // or one slot below the high mark when the marks meet or cross, and a drain neither ends
+  // nor starts until the drain state has been kept for DRAIN_STRETCH cycles. With marks that
+  // meet, the drain would otherwise end and start again in alternate cycles.
   localparam int unsigned DRAIN_STRETCH = 16;
   localparam int unsigned STRETCH_W = $clog2(DRAIN_STRETCH + 1);
 
