@@ -175,7 +175,7 @@ elab:
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
 # Every model runs once as its file has it, and the link model again with two flits in
-# flight in each direction, one reset and no fault (doc/link_model.rst, Runs).
+# flight in each direction, one reset and no fault (Link protocol model, Runs).
 # model-selftest runs copies of the link model with planted faults, each of which
 # must fail its own property. It uses one thread, because with two the search order
 # varies and a copy can stop at another property first.

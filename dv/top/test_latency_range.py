@@ -62,7 +62,7 @@ MIXED = 500
 PACKET_WRITES = (8, 16)
 SUB_CHANNELS = 2
 # BL16 WRs 8 tCK apart bring a sector a memory cycle, and 14 of them fill the beat queue at
-# CWL 120 (doc/phyif.rst, Beat queue), so the row-hit stream must give a run at least this long
+# CWL 120 (PHY interface, Beat queue), so the row-hit stream must give a run at least this long
 # on each sub-channel
 FASTEST_RUN = 16
 
@@ -95,7 +95,7 @@ def write_runs(tb):
 def filling_writes(cwl):
     """BL16 WRs 8 tCK apart in tCK phase 2 that fill the beat queue at this CWL. Their sectors
     arrive one a memory cycle, and the queue holds as many as the longest wait in cycles
-    (doc/phyif.rst, Beat queue)."""
+    (PHY interface, Beat queue)."""
     wait = (4 + 2 * cwl + 7) // 8 - 3
     return (wait + 1) // 2
 

@@ -1062,7 +1062,7 @@ async def counters_and_logs(dut):
 
 
 # The largest ECC counts of one memory cycle, one burst of two sectors on each sub-channel
-# with every beat corrected or every sector poisoned (doc/rdret.rst, ECC events)
+# with every beat corrected or every sector poisoned (Read return path, ECC events)
 ECC_CE_MOST, ECC_UE_MOST = 32, 4
 # An ECC event shows in its register at most 64 register clock cycles after the last beat of
 # its burst at the PHY read port (interface specification, SEC-DED). The PHY interface and

@@ -270,7 +270,7 @@ async def init_commands_without_reset(dut):
 
 def most_sectors_waiting(cwl):
     """Most sectors that lmb_wdata has delivered while the last of their beats is still ahead,
-    with BL16 WRs in tCK phase 2 every 8 tCK (doc/phyif.rst, Beat queue)."""
+    with BL16 WRs in tCK phase 2 every 8 tCK (PHY interface, Beat queue)."""
     last_beat_cycle = (2 * (2 + cwl) + 7) // 8
     return last_beat_cycle - FIRST_SECTOR_CYCLES
 

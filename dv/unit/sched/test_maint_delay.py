@@ -22,7 +22,7 @@ KINDS = ("PREAB", "REFAB", "PRESB", "REFSB", "MRW", "ZQCAL_START", "ZQCAL_LATCH"
          "SRE", "SRX")
 # PDX and SRX are granted without the yield
 NO_YIELD = ("PDX", "SRX")
-# Cycles that an offer passed over by the other rank's can wait for its place (doc/sched.rst,
+# Cycles that an offer passed over by the other rank's can wait for its place (Command scheduler,
 # Maintenance commands)
 PLACE_WAIT = 3
 POWER = {"pd_en": 1, "pd_idle": 16, "sr_en": 0, "sr_idle": 0, "t_pd": 17, "zq_en": 1,
