@@ -14,8 +14,9 @@ from lmb_run_times import expected_seconds  # noqa: E402
 
 # Models with the longest builds, which the build pass starts first, in the order of their
 # CPU seconds in a make ci on two cores (lmb_top about 1,300, the scheduler's two models
-# 600 to 1,100, the timing unit's two 400 each, every other model under 200). Every
-# top-level test runs on the one lmb_top model of run_top, so one of them builds it for all.
+# 600 to 1,100, the timing unit's two 400 each, every other model under 200). The top-level
+# tests run on the one lmb_top model of run_top, so one of them builds it for all, and a file
+# that names another lmb_top in TOP_MODEL builds that one.
 BUILD_FIRST = ["dv/top/", "dv/unit/sched/test_sched.py::test_sched_rtl_timing", "dv/unit/sched",
                "dv/unit/timing", "dv/unit/admit", "dv/unit/queues", "dv/unit/rdret",
                "dv/unit/formal_twins/test_cfg_twins", "dv/unit/refresh", "dv/unit/cfg"]
@@ -53,10 +54,11 @@ def builds_a_model(item):
 
 
 def build_key(item):
-    """One key per model: the top level shares one, and the parametrized cases of a unit
-    test function share their function's."""
+    """One key per model: the top level shares one, a test file of the top level that names a
+    model of its own in TOP_MODEL has that one, and the parametrized cases of a unit test
+    function share their function's."""
     if item.nodeid.startswith("dv/top/"):
-        return "dv/top/"
+        return "dv/top/" + getattr(item.module, "TOP_MODEL", "")
     return item.nodeid.split("::")[0] + "::" + getattr(item, "originalname", item.name)
 
 

@@ -256,12 +256,17 @@ def read_filelist(name):
     return includes, sources
 
 
-def layout_defines(top):
-    """The LMB_LAYOUT_* defines that make pnr builds top with, PNR_SIZES_<top> of the Makefile."""
+def make_defines(variable):
+    """The LMB_LAYOUT_* defines of a size variable of the Makefile, such as GATE_SIZES."""
     text = (ROOT / "Makefile").read_text().replace("\\\n", " ")
-    found = re.search(rf"^PNR_SIZES_{top}\s*:=(.*)$", text, re.MULTILINE)
-    assert found, f"no PNR_SIZES_{top} in the Makefile"
+    found = re.search(rf"^{variable}\s*:=(.*)$", text, re.MULTILINE)
+    assert found, f"no {variable} in the Makefile"
     return dict(item.split("=", 1) for item in found.group(1).split())
+
+
+def layout_defines(top):
+    """The defines that make pnr builds top with, PNR_SIZES_<top> of the Makefile."""
+    return make_defines(f"PNR_SIZES_{top}")
 
 
 def case_filter(testcase):

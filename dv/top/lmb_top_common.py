@@ -48,11 +48,11 @@ def newest_source():
 
 
 @contextlib.contextmanager
-def top_build():
+def top_build(name="top_lmb", defines=None):
     """Build the shared lmb_top model unless it is newer than every RTL file, and hold it
-    shared, so that no other process rebuilds it under a run."""
+    shared, so that no other process rebuilds it under a run. A model built with size
+    defines has a name of its own."""
     from lmb_runner import BUILD, run_sim
-    name = "top_lmb"
     BUILD.mkdir(parents=True, exist_ok=True)
     stamp = BUILD / name / "built.stamp"
 
@@ -67,7 +67,7 @@ def top_build():
         if stale():
             fcntl.flock(lock, fcntl.LOCK_EX)
             run_sim(name, "lmb_top", "lmb_build_probe", HERE, filelists=["sim_models.f", "lmb_top.f"],
-                    extra_env=top_env(), build_jobs=TOP_BUILD_JOBS, run_in_build_pass=True)
+                    defines=defines, extra_env=top_env(), build_jobs=TOP_BUILD_JOBS, run_in_build_pass=True)
             stamp.touch()
         fcntl.flock(lock, fcntl.LOCK_SH)
         fcntl.flock(build_lock, fcntl.LOCK_UN)
@@ -78,12 +78,13 @@ def top_env():
     return {"PYTHONPATH": os.pathsep.join([str(DV / "env"), str(DV / "model"), str(HERE)])}
 
 
-def run_top(module, testcase, seed):
-    """Run one cocotb test of test_<module> on the shared lmb_top build."""
+def run_top(module, testcase, seed, model="top_lmb", defines=None):
+    """Run one cocotb test of test_<module> on the shared lmb_top build, or on the model of
+    that name built with the defines."""
     from lmb_runner import run_sim
-    with top_build():
-        run_sim("top_lmb", "lmb_top", f"test_{module}", HERE, filelists=["sim_models.f", "lmb_top.f"],
-                seed=seed, testcase=testcase, extra_env=top_env(),
+    with top_build(model, defines):
+        run_sim(model, "lmb_top", f"test_{module}", HERE, filelists=["sim_models.f", "lmb_top.f"],
+                seed=seed, testcase=testcase, defines=defines, extra_env=top_env(),
                 build_jobs=TOP_BUILD_JOBS)
 
 
