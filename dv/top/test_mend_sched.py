@@ -77,7 +77,9 @@ def bank_commands(tb, sc, rank, bank_group, bank, since_tck):
             and bank_of(first) == (bank_group, bank)]
 
 
-async def meeting_marks(dut, policy):
+async def meeting_marks(dut, policy, watermark=MARKS_WATERMARK):
+    """The rounds under one page policy, with WATERMARK left at its reset value if watermark
+    is None."""
     settings = Settings(init_table=INIT_TABLE, watchdog_link_cycles=80000)
     tb = recording(MaintTestbench(dut, settings))
     await tb.bring_up()
@@ -88,7 +90,8 @@ async def meeting_marks(dut, policy):
     for name in ("T_RCD", "T_RAS", "T_RC"):
         await tb.reg_write(REG_TIMING_B + 4 * TIMING_NAMES.index(name), MARKS_TIMING[name])
     await tb.reg_write(REG_TIMING_SELECT, 1)
-    await tb.reg_write(REG_WATERMARK, MARKS_WATERMARK)
+    if watermark is not None:
+        await tb.reg_write(REG_WATERMARK, watermark)
     await tb.reg_write(REG_SCRUB_RATE, 0)
     await tb.reg_write(REG_PAGE_POLICY, POLICIES[policy])
     await commit_swap(tb, GROUP_TIMING | GROUP_SCHED | GROUP_SCRUB, MARKS_TIMING)
@@ -152,9 +155,10 @@ async def meeting_marks(dut, policy):
             f"{total[WR]} WR, the last in tCK {served[-1][0] if served else None}, and the last round was sent in "
             f"tCK {last_sent * TCK_PER_MEM}")
     served = bank_commands(tb, sc, rank, bank_group, bank, start_tck)
-    tb.log.info("meeting marks, %s page, %s: %d requests answered, bank got %d ACT and %d column commands",
-                policy, place_text, len(sent), sum(1 for _, name, _ in served if name == ACT),
-                sum(1 for _, name, _ in served if name in (RD, WR)))
+    marks = "at reset" if watermark is None else f"{watermark:#06x}"
+    tb.log.info("meeting marks, %s page, WATERMARK %s, %s: %d requests answered, bank got %d ACT and %d "
+                "column commands", policy, marks, place_text, len(sent),
+                sum(1 for _, name, _ in served if name == ACT), sum(1 for _, name, _ in served if name in (RD, WR)))
     tb.finish()
 
 
