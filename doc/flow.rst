@@ -149,10 +149,14 @@ the known issues. One testbench can be run alone, for example::
 ``make test`` runs pytest twice. The first pass builds every testbench model
 and simulates nothing. It runs with ``LMB_BUILD_ONLY`` set, so that
 ``dv/conftest.py`` keeps one test per model and ``run_sim`` skips each test
-once its model is built. Every top-level test runs on the one lmb_top model of
+once its model is built. The top-level tests run on the one lmb_top model of
 ``run_top``, so a single top-level test builds it, and each unit test function
-builds its own. The models with the longest builds start first, in the order
-of ``BUILD_FIRST`` in ``dv/conftest.py`` (lmb_top, the scheduler's two models,
+builds its own. The exception is ``test_reduced_marks``, which runs on a second
+lmb_top built with the defines of ``GATE_SIZES`` in the Makefile (8 write
+slots and 16 read tags, as ``make synth-gate`` builds it). Its file names that
+model in ``TOP_MODEL``, so the build pass counts it as a model of its own.
+The models with the longest builds start first, in the order of
+``BUILD_FIRST`` in ``dv/conftest.py`` (lmb_top, the scheduler's two models,
 the timing unit's, then the others), ``BUILD_WORKERS`` of them at once (half
 the cores that ``nproc`` reports, and at least two) with ``make -j
 BUILD_JOBS`` (2) each, and each worker takes one model at a time in that order
@@ -183,10 +187,14 @@ CI and regression seeds
 
 One suite serves both CI and the regression. Every test case runs in CI with
 at least its first fixed seed, and the extra seeds of the long random tests
-run only in ``make regress``. ``CI_SEEDS`` in ``dv/conftest.py`` says how many
-seeds of each such test CI takes, counted in the order of the test's seed file
-in ``dv/tests/cases``. The later seeds get the ``regress`` mark, and pytest
-leaves them out unless ``LMB_REGRESS`` is set, which ``make regress`` does.
+run only in ``make regress``. ``CI_SEEDS`` in ``dv/conftest.py`` says how
+many seeds of each such test CI takes, counted in the order of the test's seed
+file in ``dv/tests/cases``. The later seeds get the ``regress`` mark, and
+pytest leaves them out unless ``LMB_REGRESS`` is set, which ``make regress``
+does. The one exception to the first rule is ``test_reduced_marks``, whose
+file carries the ``regress`` mark itself, so that none of its cases runs in
+CI. Its reduced lmb_top, built on its own by pytest, took 373 CPU s with an
+empty compiler cache, and 502 CPU s when it was built with coverage after that.
 
 .. list-table::
    :header-rows: 1
@@ -204,6 +212,9 @@ leaves them out unless ``LMB_REGRESS`` is set, which ``make regress`` does.
    * - ``test_ecc_random`` ``ecc_random_scrub``
      - 101
      - 102, 105, 107 to 112, 114 to 116
+   * - ``test_reduced_marks``
+     - none
+     - 1 to 3 of ``marks_above_slots_*``, 4 to 6 of ``marks_at_reset_*``
 
 Every other test runs all of its seeds in CI. A single regression seed can be
 run by hand with its node id and ``LMB_REGRESS=1``, for example::

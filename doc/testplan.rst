@@ -1305,6 +1305,17 @@ every response. The seeds are in ``dv/tests/cases/mend_sched_seeds.txt``.
        where only the rate of 755 can hold.
      -
 
+``test_reduced_marks`` runs the rounds and checks of ``meeting_marks`` on the
+lmb_top of ``make synth-gate`` (8 write slots and 16 read tags), with the same
+three page policies. The ``marks_above_slots`` cases set water marks 11 and
+16, and the ``marks_at_reset`` cases leave ``WATERMARK`` at its reset value
+(8 and 24). In both a mark lies above the slot count, so the high mark acts
+as 8. The rounds need no change of the testbench for this build, because the
+host obeys the link credits and the block holds back admission while it has
+no free write slot or read tag. The seeds are in
+``dv/tests/cases/reduced_marks_seeds.txt``, and the test runs in ``make
+regress`` only (Build and check flow, CI and regression seeds).
+
 These tests depend on the following decisions.
 
 .. list-table::
