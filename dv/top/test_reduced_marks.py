@@ -17,7 +17,7 @@ pytestmark = pytest.mark.regress
 TOP_MODEL = "top_lmb_gate"
 GATE_DEFINES = make_defines("GATE_SIZES")
 
-# At 8 slots a high mark of 16 acts as 8, and the reset marks 8 and 24 act as 8 and 8
+# At 8 slots these marks and the reset marks 8 and 24 all act as 8 and 8
 MARKS_ABOVE_SLOTS = 11 | 16 << 8
 
 
