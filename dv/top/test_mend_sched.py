@@ -262,7 +262,7 @@ class RefreshCount:
         return self.debt(self.starts[-1], tck, self.refreshes(tck))
 
     def lowered(self, start, commit_tck, end_tck, old, new, pullin):
-        """The corrected rule of a commit that lowers POSTPONE, under one start of the count: at
+        """The rule of a commit that lowers POSTPONE, under one start of the count: at
         every due point the debt is at most the larger of old and new POSTPONE + 1 until it is
         down to the new POSTPONE, and at most the new POSTPONE + 1 from then on. Returns the
         tCK at which it came down, the due points held to the new limit and the problems."""
