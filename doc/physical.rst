@@ -234,11 +234,7 @@ the whole insertion delay on top of both port delays. An output whose worst
 path starts at an input therefore takes the pin of that input, and an input
 that reaches outputs only takes the pin of the output its worst path ends
 at. Only a port with no register on either side keeps the ideal edge. Until
-the tree exists the clocks are ideal and nothing changes. On a placed ``lmb_link``
-of earlier sources, the hold repair after clock tree synthesis had stopped at
-its buffer limit without this step, and with it only small violations were
-left for the flow's later hold repair. The layout of ``lmb_link`` on the
-landed sources still ends with 62 hold endpoints failing at BC (see
+the tree exists the clocks are ideal and nothing changes. The layout of ``lmb_link`` still ends with 62 hold endpoints failing at BC (see
 `Layout results`_).
 
 Timing exceptions
@@ -377,7 +373,9 @@ clk_link_i clk_mem_i  1739  891.3    1050.4   414       0          0
 clk_mem_i  clk_link_i 1739  1571.5   1664.7   23        0          0
 ========== ========== ===== ======== ======== ========= ========== ==========
 
-The example is ``lmb_queues`` at its layout size before placement. The script
+The example is ``lmb_queues`` at its layout size before placement (``make
+pnr-sta``, source copy of 2026-12-23 03:13:36 UTC, which holds its RTL of
+this version). The script
 fails the run when a path between two clocks is timed without its maximum
 delay or against another bound, when a top with two clocks has no crossing
 path at all, or when the section cannot be made for any other reason. The
@@ -488,8 +486,8 @@ any case.
 
 The constraint file of the copy predates the crossing bounds of `Timing
 exceptions`_, so the crossings of the whole design come from ``syn/sta.tcl``
-and ``syn/constraints.sdc`` of this version, run again on the database of the
-same ``make synth`` (``1_synth.odb``). The slack within each clock is the same
+and ``syn/constraints.sdc`` of this version, run by hand in OpenROAD on the database of the same ``make synth``
+(``1_synth.odb``), since no make target times an existing database. The slack within each clock is the same
 as above, and no crossing endpoint fails.
 
 ========== ========== ===== ======== ======== ========= ========== ==========
@@ -649,38 +647,34 @@ A reduced layout places and routes the same logic at a smaller fan-out, so it
 does not show every full-size problem. For example, each limit bit of
 ``lmb_timing`` drives 16 bank trackers at layout size instead of 64.
 
-Three units needed small RTL changes before they would build smaller. None
-of them changes the logic at full size, and the unit tests of all three pass
-on the changed RTL.
+Three units are written so that they build smaller with the same RTL, which
+does not change their logic at full size. The unit tests of all three pass on
+that RTL.
 
 - ``lmb_rdret`` is made of fixed-size parts per sub-channel (a crossing and a
   read capture each, 77,000 cells for the two), the packer and the
-  reassembly, so it shrinks with the sub-channels. The reassembly named
-  sub-channel 1 by constant. It now counts the sectors of every lane in a
-  loop and arbitrates between two lanes only when there are two. Halving the
-  tags alone (``SLOTS=32``) had left 146,216 cells. The RD queue of the
-  capture had a fixed depth of 64. It now takes ``RD_CAPTURE_DEPTH`` from
-  ``lmb_pkg``, which ``LMB_LAYOUT_CAPTURE_DEPTH`` lowers. With column
-  commands at least two memory cycles apart, 32 entries cover a read latency
-  of 64 memory cycles at the ports of the unit (see below).
+  reassembly, so it shrinks with the sub-channels. The reassembly counts the
+  sectors of every lane in a loop and arbitrates between two lanes only when
+  there are two. The RD queue of the capture takes its depth,
+  ``RD_CAPTURE_DEPTH``, from ``lmb_pkg``, which ``LMB_LAYOUT_CAPTURE_DEPTH``
+  lowers. With column commands at least two memory cycles apart, 32 entries
+  cover a read latency of 64 memory cycles at the ports of the unit (see
+  below).
 - ``lmb_pktdec`` scales with the flit width and its read lanes. The lane
-  count is now set by ``LMB_LAYOUT_READ_LANES``, and the two assertions of
-  ``lmb_pktdec_rd`` that spelled out four lanes check that the valid lanes
-  fill from lane 0 up, for any count. The window of the read aligner had
-  eight words at any lane count. It is now twice the lane count, eight words
-  at full size, because a group needs one word more than it has lanes. The
-  read decoder could start a group only at a whole or half word, which is all
-  that four lanes reach. A group of two 5-byte messages is 10 bytes long, so
-  the decoder now keeps the byte where the next group starts, in as many bits
-  as the lane count needs (one at full size, two at two lanes). A lane count
-  outside 2 to 7 stops the elaboration of ``lmb_pktdec_rd``, because a packet
-  of 16 messages must fit its group FIFO of eight, and a full read aligner
-  may show only eight words, which a group after the head fills at seven
-  lanes.
+  count is set by ``LMB_LAYOUT_READ_LANES``, and the lane assertions of
+  ``lmb_pktdec_rd`` check that the valid lanes fill from lane 0 up, for any
+  count. The window of the read aligner is twice the lane count, eight words
+  at full size, because a group needs one word more than it has lanes. A
+  group of two 5-byte messages is 10 bytes long, so the read decoder keeps
+  the byte where the next group starts, in as many bits as the lane count
+  needs (one at full size, two at two lanes). A lane count outside 2 to 7
+  stops the elaboration of ``lmb_pktdec_rd``, because a packet of 16 messages
+  must fit its group FIFO of eight, and a full read aligner may show only
+  eight words, which a group after the head fills at seven lanes.
 - ``lmb_phyif`` is almost all beat timelines of the two sub-channels (24,000
-  cells each). The initialization sequencer took the sub-channel from a fixed
-  bit of its four target bits. It now takes it from the index of the target,
-  and a build with one sub-channel drops the targets of the other.
+  cells each). The initialization sequencer takes the sub-channel from the
+  index of the target, and a build with one sub-channel drops the targets of
+  the other.
 
 Each reduced build lints clean with Verilator ``-Wall`` and slang.
 ``lmb_phyif`` comes to 18,992 cells and 6 macros at layout size, since the
@@ -742,8 +736,8 @@ all but the link throughput (``test_rdret_layout``, Read return path, Verificati
 passes every one. With an RD every two memory cycles and each last beat 63
 memory cycles after its RD, a read latency of 64 cycles counting the RD's
 own, the 32-entry queue holds the 32 RDs unanswered at the ports
-(``test_rdret_layout_at_depth``). The RD queue had needed one entry more,
-because a full queue did not take a RD in the cycle that freed an entry.
+(``test_rdret_layout_at_depth``), because a full queue takes a RD in the
+cycle that frees its head.
 
 Units in parts
 ~~~~~~~~~~~~~~
@@ -1288,8 +1282,8 @@ at BC, by 3.8 ps, from the input register of the beat queue
 hold after its write clock, which arrives 9.5 ps after the clock of the
 register. After global routing, where the flow repairs hold for the last
 time, the smallest hold slack of these paths was +4.4 ps. No other endpoint
-fails. This is the same kind of failure as in ``lmb_link`` below, and the
-unit now repairs its hold to 50 ps as well, which no layout has tried yet.
+fails. This is the same kind of failure as in ``lmb_link`` below, and the unit now repairs its hold to 50 ps as well. Its layout with that
+margin stopped in clock tree synthesis (see the end of this section).
 
 ``lmb_link`` was laid out at full size in 85 minutes, with a peak of 14.3 GB.
 Detailed routing took 61 minutes and ended with no DRC violation, and every
@@ -1300,9 +1294,7 @@ are write data pins of four of the seven register file macros of the read
 buffer (``u_rx/u_rd_buf``), 40 on column 0, 14 on column 2, 7 on column 5
 and one on column 3, and all are driven from ``u_rx/proto_payload_q``. The
 sign-off report lists only the worst path of each clock, and its count of
-negative slacks counts pairs of corner and check, not endpoints. This was the second layout of ``lmb_link``.
-The first (source copy 2026-12-21 09:39:23 UTC) was stopped in detailed
-routing to free its memory for other builds.
+negative slacks counts pairs of corner and check, not endpoints. 
 
 We timed copies of the globally routed database (``5_1_grt.odb``, with the
 estimates of ``estimate_parasitics -global_routing`` that the flow's last
@@ -1602,10 +1594,8 @@ to one of four blocks, reads each size from all four and then sends 24
 random requests of both classes to the same blocks, so that the reads return
 data that the writes put through the write buffer, the PHY and the DRAM
 model. It runs in ``make test`` on the RTL like every other top-level test.
-We wrote it when ``make xcheck``'s 3 ns a second suggested that
-``random_data`` might not end within the hour of ``GATE_TIMEOUT``. On the
-netlist ``random_data`` took 36 minutes (see `Gate-level results`_), so it
-stays the test of ``make gls``, and ``short_data`` is the test of ``make
+On the netlist ``random_data`` took 36 minutes (see `Gate-level results`_),
+within the hour of ``GATE_TIMEOUT``, so it is the test of ``make gls``, and ``short_data`` is the test of ``make
 gls-selftest`` (``make gls GLS_TESTCASE=short_data`` runs it alone).
 
 Icarus compiles the simulation once per netlist and form of the cell models
@@ -1673,11 +1663,12 @@ lint, with a peak of 3.85 GB.
 
 ``make gate-rtl`` runs the test of ``make gls`` (``GLS_MODULE``,
 ``GLS_TESTCASE``) on the RTL at the same sizes, so that a failure on the
-netlist can be told from a failure of the sizes. Note that at 8 slots the
-write-queue watermarks are compared at the width of the queue count, so
-their reset values of 8 and 24 both read as 8, a full queue, and a drain
-towards the low watermark ends after one cycle. Writes still go out whenever
-no read is ready or a slot starves.
+netlist can be told from a failure of the sizes. Note that at 8 slots a water mark above 8 acts as 8, so the reset marks 8
+and 24 both act as 8 and meet. A drain then starts with all 8 slots held,
+serves writes for at least 16 memory cycles and ends at 7 slots or fewer, and
+the next one starts no sooner than 16 cycles later (Command scheduler, Read
+and write mode). Writes also go out whenever no read is ready or a slot
+starves.
 
 Cell models
 ~~~~~~~~~~~
@@ -1815,8 +1806,9 @@ the flops and RAM bits without reset start from random values
 Cost of the simulation
 ~~~~~~~~~~~~~~~~~~~~~~
 
-We first measured both simulators by hand on unit netlists from
-``make synth SYNTH_TOPS=<unit>`` of the same sources, on the shared machine
+We first measured both simulators by hand on unit netlists from ``make synth SYNTH_TOPS=<unit>`` of sources no newer
+than commit 8c71552 (21 December), older than every other figure here, on
+the shared machine
 (load average about 28 on 8 cores), to predict the whole design. Cells are
 the cell instances of each netlist. Both cost about the same per cell at
 11,000 and at 87,000 cells. Icarus read the platform's cell models then.
@@ -2102,10 +2094,10 @@ these results are those of the earlier RTL.
        output known. The compile of the copy took 77 s with a peak of
        10.6 GB, the run 176 s with a peak of 3.9 GB.
 
-The first try of ``make gls`` failed at time zero, where the clocks of the
-netlist in Icarus fall from X and the testbench read ``rx_ready_o`` as X
-before the resets had reached it. Its loops now start a picosecond later,
-which changes no edge that the RTL tests see. The self-test's failing run
+The testbench loops start a picosecond after time zero, because in Icarus
+the clocks of the netlist fall from X at time zero and an output read then,
+such as ``rx_ready_o``, is still X. The offset changes no edge that the RTL
+tests see. The self-test's failing run
 still simulates the whole test, 3,923 ns, because the scoreboard collects
 its errors and the test fails at its end.
 
@@ -2153,12 +2145,7 @@ choice (12,791 cells), and Icarus ran the rewritten cell models unless
    * - ``make gate-rtl GLS_TESTCASE=short_data`` (seed 1)
      - none, RTL with ``SLOTS=8``, ``INIT_ENTRIES=8``
      - passes, 44 requests, 3,923 ns simulated in 1.4 s
-   * - ``make gate-rtl GLS_TESTCASE=random_data_backpressure`` (seed 5),
-       on earlier sources
-     - none, RTL with ``SLOTS=8``, ``INIT_ENTRIES=8``
-     - fails at 14,184 ns on the assertion ``a_tag_cand_seen`` of
-       ``lmb_admit``: a read reached the compare stage with no free read tag
-       to take
+   
 
 Two of the five ``lmb_refresh`` tests simulate longer in Icarus than in
 Verilator (``policies_1x`` 8,544 ns against 7,271 ns, ``traffic_restart``
@@ -2166,15 +2153,9 @@ Verilator (``policies_1x`` 8,544 ns against 7,271 ns, ``traffic_restart``
 in one and random in the other, and we have not looked further into the
 difference.
 
-The read in the ``random_data_backpressure`` failure is a scrub read. We ran
-a copy of the test with a monitor on the compare stage of ``lmb_admit``, and
-it stopped on the same assertion at 14,075 ns, with ``s1_scrub_q`` set in the
-failing cycle. The take stage admits a scrub read without a free tag,
-because a scrub read needs none, but ``a_tag_cand_seen`` expects a candidate
-tag for every read, so the assertion is stricter than the design. With 16
-tags all of them can be busy while responses are held back. At full size
-that needs all 128 tags busy, and we have not checked whether a full-size
-run can reach it.
+``random_data_backpressure`` has not been run by ``make gate-rtl`` since
+``a_tag_cand_seen`` of ``lmb_admit`` leaves out scrub reads, which take no
+tag. With 16 tags all of them can be busy while responses are held back.
 
 The reduced ``lmb_top`` thus passes the top-level tests ``random_data`` and
 ``short_data`` with their data checked against the reference model, in Icarus with the platform's cell models and
