@@ -106,8 +106,8 @@ Each figure is a measurement of the make target named beside it, against
 its target. The tests print each figure as a `FIGURE` line
 and assert its target, and `make figures` collects the lines of the last
 `make test` into `build/figures.txt`. The figures of `make test` and `make
-ci` below are those of the `.ci/run` of commit 730cb82 that started on 23
-December 2026 at 04:46 UTC, on a clean clone with an empty HOME, which passed
+ci` below are those of the `.ci/run` of commit 08bd5fd that started on 23
+December 2026 at 07:54 UTC, on a clean clone with an empty HOME, which passed
 every check (see CI time). The whole-design figures are those of `make synth`
 on the copy named in the row.
 
@@ -121,7 +121,7 @@ on the copy named in the row.
 | 256-byte reads to one bank, data-bus occupancy | 57.1% (bursts of a request 12 tCK apart, requests 20 tCK apart, where the DRAM allows 66.7%) | none (the test's floor of 63.3% is missed and listed) | `make test`, `dv/top/test_perf.py` single_bank_stream |
 | Random 64-byte reads with the PHY read delay at the bound of the PHY ports (114 memory cycles at CL 36), data-bus occupancy, lower sub-channel | 53.1% (sub-channel 1: 56.1%) | none | `make test`, `dv/top/test_phy_delay.py` longest_delay_read_bandwidth |
 | Timing-set commit under full random-read load, memory cycles (upper bound of the specification's count) | 218 (window 182) | within 1,000 | `make test`, `dv/top/test_reconfig.py` commit_latency |
-| RTL line and branch coverage, whole suite of CI | 99.2% of lines and 99.5% of branches. Every unit is at 93.4% of lines and 96.6% of branches or more, and every cover point of the test plan is hit. Every RTL cover property is hit but `c_drain_meets` of `lmb_sched_cand`, whose condition could not hold in that run and was corrected after it (19 hits in a run by hand of the unit test `test_marks_meet_open` with coverage, not in `make ci`) | at least 90% | `make ci` (`make test`, then `make coverage`, Coverage) |
+| RTL line and branch coverage, whole suite of CI | 99.2% of lines and 99.5% of branches. Every unit is at 93.4% of lines and 96.6% of branches or more, and every cover point of the test plan and every RTL cover property is hit (`c_drain_meets` of `lmb_sched_cand` 1,261 times) | at least 90% | `make ci` (`make test`, then `make coverage`, Coverage) |
 | Whole design at the slow corner before layout, worst setup slack, ps (source copy of 2026-12-23 02:36:28 UTC, commit 29b1ef0) | memory clock +60.0 (worst path inside lmb_admit), link clock +305.3, register clock +224.3. No endpoint fails, hold is positive at both corners (smallest +3.1 at BC), and the netlist has 1,562,745 cells. Timed again with the crossing bounds of `syn/constraints.sdc` (`syn/sta.tcl` and `syn/constraints.sdc` of this version run by hand in OpenROAD on the `1_synth.odb` of that `make synth`, no make target), every crossing path meets its bound (smallest slack +601.9, memory to link clock, 0 of 9,193 endpoints failing). The mends of `lmb_cfg`, `lmb_refresh`, `lmb_sched` and `lmb_admit_scrub` came after that copy (Physical design, Whole design) | 0 or more | `make synth` (Physical design, Whole design) |
 
 ## Layout
@@ -192,31 +192,29 @@ holds a lock of its own there (Build and check flow, Build folder).
 
 ### CI time
 
-The `.ci/run` of commit 730cb82 started on 23 December 2026 at 04:46 UTC on a
-clean clone with an empty HOME and passed every check in 49 minutes. It shared
-the eight cores with two layouts (four and three flow threads), the timing of
-the whole design for its first twenty minutes and other test runs, at a load
-of 12 to 20, so its wall and CPU times are well above those of a run alone.
-The times are those that `make ci` printed. After that commit the mend tests
-got one reader of their seed files (their node ids are unchanged, and two of
-them pass), the cover `c_drain_meets` was corrected (lint passes) and the
-documents changed. `make ci` was not run again.
+The `.ci/run` of commit 08bd5fd started on 23 December 2026 at 07:54 UTC on a
+clean clone with an empty HOME and passed every check in 29 minutes. It
+shared the eight cores with layout steps of one or two flow threads, two
+timing runs of a laid-out unit and, for its last ten minutes, a detailed
+route with six threads, at a load of 7 to 11. The times are those that
+`make ci` printed. After that commit only documents changed.
 
 | Part | Wall s | CPU s |
 |---|---|---|
-| `make ci` in all | 2,958 | 13,304 |
-| `make test` (476 passed, 1 expected failure) | 2,953 | 9,642 |
-| `make test`: model builds | | 3,562 |
-| `make test`: test runs | | 6,080 |
-| `make mutants-ci`, beside the tests (24 killed, 5 proved equivalent, M009 survived as waived) | 2,781 | 2,708 |
-| `make formal`, beside | 843 | 598 |
-| `make elab`, beside | 649 | 214 |
-| `make lint`, beside | 474 | 137 |
+| `make ci` in all | 1,715 | 10,991 |
+| `make test` (476 passed, 1 expected failure) | 1,711 | 7,975 |
+| `make test`: model builds | 720 | 2,794 |
+| `make test`: test runs | | 5,132 |
+| `make mutants-ci`, beside the tests (24 killed, 5 proved equivalent, M009 survived as waived) | 1,599 | 2,220 |
+| `make formal`, beside | 470 | 488 |
+| `make elab`, beside | 367 | 184 |
+| `make lint`, beside | 234 | 121 |
 
 The expected failure is `single_bank_stream` (see Known issues). An earlier
 version (0a0b33d, 21 December), with 5,316 CPU s in `make ci`, took 2,667 s
 when held to two cores with `taskset -c 0,1`. This version has not been run on
-two cores, and its CPU time was measured only on the loaded machine above.
+two cores. At 10,991 CPU s, two cores would need about 5,500 s of it, below the
+7,000 s that CI has there, if the CPU time of a run alone is no higher.
 
 Every model is built with only its ports public, because with every signal
 public and writable Verilator evaluates all logic that reads such a signal on
@@ -319,6 +317,6 @@ built or a weakness that was found, with its reason.
 | Only an all-zero head word is fill | A head word of type 0 with any other bit set is not fill but a packet fault (`ERR_PKT_FAULT`), and the decoder discards its class's stream up to the next marked head, as the interface specification (Packets, Errors) states. A host that sends type 0 with stray bits as fill loses the rest of that flit's packets of the class. |
 | Device model after an awake rank leaves 2x mode | The DDR5 device model of the testbench lets the extra REFsb of an awake rank that leaves 2x mode pay debt, so at an index already at its pull-in limit it may flag a refresh that the interface specification (Refresh mode) allows. It accepts any MRW after SRX that changes the rank's refresh mode and leaves the check that a commit changed `REF_CTRL.MODE_2X` to the tests (`test_mend` sleep_through_1x checks the operand). Both were found by reading the model, not by a run. |
 | lmb_admit alone misses the memory clock at full size | `make synth SYNTH_TOPS=lmb_admit` at full size gives -107.4 ps at the slow corner on 256 endpoints from `u_tags/pend_o` to `u_slots/rwait_q`, both on the source copy of 2026-12-23 03:59:01 UTC, whose `lmb_admit` is that of this version (93,997 cells), and on a copy of the sources of 29b1ef0, before the scrub-hold change (93,969 cells), neither with the crossing bounds. In the whole-design `make synth` of 29b1ef0 the same paths have +60.0 ps, and the layout-size layout of lmb_admit, of sources before the scrub hold, has +19.6 ps (Physical design). The read-wait adder tree of a new slot is the deepest path of the memory clock. |
-| Two-core CI time not measured for this version | The `.ci/run` of this version took 2,958 s with 13,304 CPU s in `make ci`, on eight cores shared with two layouts, whole-design timing and other tests at a load of 12 to 20, against 6,371 CPU s for the version before it on a machine with one layout beside it. The new tests add a few hundred CPU s, so most of the rise is taken to be the load, but that was not measured. Were 13,304 CPU s the cost of a run alone, two cores would need about 6,700 s, near the 7,000 s that CI has there. An earlier version with 5,316 CPU s took 2,667 s on two cores. |
+| Two-core CI time not measured for this version | The `.ci/run` of commit 08bd5fd took 1,715 s with 10,991 CPU s in `make ci` on eight cores shared with layout steps at a load of 7 to 11, against 13,304 CPU s for the version before it at a load of 12 to 20. Were 10,991 CPU s the cost of a run alone, two cores would need about 5,500 s, below the 7,000 s that CI has there, but no run of this version was held to two cores. An earlier version with 5,316 CPU s took 2,667 s on two cores. |
 | One burst chain at a time | A pick that issues beside a running chain does not start a chain of its own, and when a maintenance offer is granted and the chain may use only the offer's slot, no column issues in that cycle. The cover property `c_column_waits_for_offer` of the issue stage marks that cycle. The scheduler unit test `test_column_waits_for_offer` reaches it (10 hits in the coverage of `make ci`) with T_PPD raised to 10, and checks that the waiting read's bursts all issue in order. |
 | Water marks at the reduced gate-level size | At the 8 slots of `make synth-gate` a water mark above 8 acts as 8, so both reset values act as 8. The marks then meet, so a drain starts with all 8 slots held, runs for at least 16 memory cycles and ends at 7 slots or fewer, and the next drain starts no sooner than 16 cycles later. `dv/unit/sched/test_sched_marks.py` checks the drain at the 8-slot defines against this rule, and `test_reduced_marks` (`make regress` only) runs the starvation rounds of `test_mend_sched` on the reduced lmb_top with marks 11 and 16 and with the reset marks. Only `test_reduced_marks` and the `random_data` of `make gate-rtl` run on the reduced lmb_top. |
