@@ -261,7 +261,7 @@ built or a weakness that was found, with its reason.
 | Commit time-out shown only through settings | Traffic cannot hold a rank, so `test_reconfig` commit_timeout_rate, commit_timeout_retire and commit_timeout_register_reset provoke the time-out with T_RFC as long as tREFI and `COMMIT_WAIT` at 3,000 memory cycles. The reset value of 65,536 is only read back. |
 | Latency behind maintenance judged with the held time excluded | `test_perf` latency judges every trial, and a trial whose read met a refresh or a wake-up has the time its rank was held excluded as the interface specification (Latency) states. That time is excluded as a whole, including the part of the read's own path through the block that overlaps it, so a slow restart after a refresh would be hidden unless it cost more than about 26 link cycles. Few trials meet a refresh (2 of 48 in the `make test` of the `.ci/run` of commit 730cb82), and none meets a wake-up, because power-down is off in `test_perf`. The held-time rules for wake-ups are checked only by `test_perf_rules`. |
 | Commit figure is an upper bound | Neither event of the specification's commit count is visible at the ports, so `commit_latency` counts from the COMMIT write to the first command only the new set allows, or COMMIT_DONE if that is sooner. |
-| Commit-boundary proof bounded | `make formal` checks the sequencer against a model written from the commit rules, at every port, to depth 22 (705 s and 214 CPU s in the `make formal` of the `.ci/run` of commit 730cb82, beside `make test` on a loaded machine), at a reduced size (timing limits up to 7 tCK, wait limits up to 3). A commit that names every group, a second live commit and a live commit after a later datapath reset lie beyond that depth and are checked only by the Verilator twin of each property. The `COMMIT_WAIT` register and the ticket are covered by the lmb_cfg unit test only, and the crossings by that test and by the proof of `lmb_cdc_hold` on its own. The numbered request for the committed copy is checked at the sequencer's port by the proof (`a_copy_req`), and its crossing and the register side's number by the unit test `test_cfg_resets` and the top-level `test_mend` second_datapath_reset only. |
+| Commit-boundary proof bounded | `make formal` checks the sequencer against a model written from the commit rules, at every port, to depth 22 (407 s and 180 CPU s in the `make formal` of the `.ci/run` of commit 08bd5fd, beside `make test`), at a reduced size (timing limits up to 7 tCK, wait limits up to 3). A commit that names every group, a second live commit and a live commit after a later datapath reset lie beyond that depth and are checked only by the Verilator twin of each property. The `COMMIT_WAIT` register and the ticket are covered by the lmb_cfg unit test only, and the crossings by that test and by the proof of `lmb_cdc_hold` on its own. The numbered request for the committed copy is checked at the sequencer's port by the proof (`a_copy_req`), and its crossing and the register side's number by the unit test `test_cfg_resets` and the top-level `test_mend` second_datapath_reset only. |
 | A settled commit can wait for the register domain | An image that has settled while an answer is still pending waits until the register domain has taken that answer, so that a pending answer never changes. It happens after a register reset, when the last answer is sent again and the committed copy follows it. If the register domain is reset again and held there at that point, the commit is taken but applied only once the register domain has left reset, although the commit rules say it runs on without the register domain. The unit test `answer_replaced_while_waiting` and the twin `random_commits` reach the wait, but not with a long second register reset. |
 | A request sent before a return commit is not held to status 5 | The specification lets such a request wait in the block past the exit refresh, so the tests accept either answer in class order, and wait for the answers to requests sent before the window opened before they write `COMMIT`. |
 | Upstream link has no margin at the read figure | In the random-read bandwidth run the upstream link was busy in 100.0% of its cycles. The read target is met, but a higher read rate could not be returned. |
@@ -285,7 +285,7 @@ built or a weakness that was found, with its reason.
 | Fast-corner arcs without a slow-corner match | OpenSTA warns (STA-1111) that the arcs of the XOR2, XNOR2 and HAxp5 cells in the fast-corner library have no match in the slow-corner library, which is of an older release. How the fast corner times these arcs has not been checked. |
 | Murphi models are cut down | The link model runs with traffic without end, so sequence numbers and credit counts wrap, and with one flit in flight per direction, one lost or corrupted flit and one reset it checks every invariant, assertion and liveness property. With two flits in flight it is checked with one reset, no lost or corrupted flit and no liveness, because with a fault it ran out of 4 GB and its liveness pass would need far more than 30 minutes (Link protocol model, Runs). Three flits in flight, more than one fault or reset, the two credit classes of the block and the count of the replay timer are left out, and the runs rest on reductions that the document gives. The hazard model leaves out IDs, errors, several blocks and the second sub-channel (Link protocol model and Hazard model of admission). |
 | Planted fault M009 waived | The reset value of free `lmb_queues_wrq` entries can be seen only across the queues and the scheduler, which masks invalid entries, so no test can see it, and an eqy proof on earlier sources did not finish. It is the only waiver. |
-| Admission proofs of the planted faults are long | The eqy proofs of M010, M012 and M013 are single ABC runs (285 to 379 CPU s each in the `make mutants-ci` of the `.ci/run` of commit 730cb82). Their limit is 30 minutes of CPU time per process, so a busy machine slows them but cannot stop them, with four hours of wall time as a backstop. |
+| Admission proofs of the planted faults are long | The eqy proofs of M010, M012 and M013 are single ABC runs (233 to 306 CPU s each in the `make mutants-ci` of the `.ci/run` of commit 08bd5fd). Their limit is 30 minutes of CPU time per process, so a busy machine slows them but cannot stop them, with four hours of wall time as a backstop. |
 | Layout finished for ten units or parts, two of them failing hold | `make pnr`, one unit at a time, laid out `lmb_sched`, `lmb_timing` and `lmb_admit` at their layout sizes, the full-size `lmb_refresh`, the two parts of `lmb_pktdec`, `lmb_queues` (one sub-channel, 8 slots, two bank groups) and `lmb_rdret_mem`, each with every net routed, no DRC violation and positive slack at both corners. `lmb_refresh` is laid out on the sources of this version (source copy of 2026-12-23 04:29:27 UTC, 13,184 cells from synthesis), with +13.8 ps of setup at WC from `timing_ok_i` to `maint_o`, port to port, and +9.5 ps of hold at BC. The layouts of `lmb_sched`, `lmb_admit` and `lmb_phyif` are of sources before their last changes (kept rows and water marks, scrub hold, early RESET_n release). `lmb_sched` on this version has +360.8 ps of setup at WC and +7.0 ps of hold at BC before placement (`make pnr-sta`). No layout but that of `lmb_refresh` was timed against the crossing bounds, which matters for `lmb_queues` and `lmb_rdret_mem` (two clocks) and `lmb_link` and `lmb_admit` (ports that cut a crossing). Three of the clean layouts have little hold margin at BC: `lmb_pktdec_wr` +0.1 ps, `lmb_rdret_mem` +1.5 ps and `lmb_queues` +1.8 ps, all on the removal check of a reset, and `lmb_pktdec_wr` has +39.0 ps of setup at WC on the ring position of its aligner. `lmb_link` at full size (two layouts) has every net routed and no DRC violation, but 62 endpoints fail hold at BC, worst by 39.0 ps, all of them write data pins of four read buffer macros fed from one receive register, which the flow's last hold repair (after global routing) saw passing. `make hold-drift` found that no endpoint lost more than 44.2 ps from the global-route estimate to the extraction, and `syn/config.mk` now repairs its hold to 50 ps, which a trial through global routing predicts at +14.4 ps after routing; no third layout has run. `lmb_phyif` (three layouts) stands at its first: every net routed, no DRC violation, setup +182.2 ps at WC, but one hold path at BC failing by 3.8 ps into a write data pin of a backlog macro. Its third layout, with the hold margin of 50 ps, stopped in clock tree synthesis at the flow's limit on inserted hold buffers (4,463 buffers, worst hold +14.3 ps). These two are listed misses after two attempts each, with the best figures above. The first layout of `lmb_cfg` (source copy of 2026-12-23 03:54:13 UTC, 45,900 cells) passed clock tree synthesis and global routing and had not finished detailed routing when this version was submitted (2,293 violations at 80 % of the router's first optimization pass), so it has no figures. `lmb_rdret_link` has not been laid out (Physical design, Layout results). |
 | Macro clock pins share clock-tree leaves | In the layout of `lmb_link` one leaf buffer of the clock tree drives up to four register-file clock pins, which leaves those macros about 127 ps late against the registers that feed them at BC. That skew is why their write data pins need hold buffers. Clustering the macro clock pins in pairs made hold worse in a trial, and it is not fixed. |
 | Register-file hold time has no fast-corner view | The platform register file gives a constant hold time of 50 ps at every slew and at both corners, so the fast-corner hold checks at the macro pins use the same value as the slow corner. |
