@@ -1031,20 +1031,20 @@ folder holds them only until it is removed.
      - 2026-12-22 02:53:18 UTC
    * - ``lmb_sched``
      - SUBCHANNELS=1 SLOTS=16 BANK_GROUPS=2
-     - 25,937
+     - 28,826
      - 0
-     - 2,588
-     - 26,109
+     - 2,841
+     - 28,565
      - 0
      - 0
      - ``clk_mem_i``
-     - 87.9
-     - 393.4
-     - 16.9
-     - 6.5
-     - not timed
-     - not timed
-     - 2026-12-22 01:58:46 UTC
+     - 92.8
+     - 469.4
+     - 5.0
+     - 6.9
+     - none
+     - none
+     - 2026-12-23 06:45:57 UTC
    * - ``lmb_admit``
      - SLOTS=16 BANK_GROUPS=2
      - 37,450
@@ -1284,16 +1284,20 @@ layouts. The other five tops have one clock and no such port, so they have
 no crossing path and the bounds do not change their figures.
 
 ``lmb_sched`` was laid out at its layout size (one sub-channel, 16 slots, two
-bank groups) in 50 minutes, with a peak of 14.7 GB, most of it in detailed
-routing, which took 25 minutes. It ended with every net routed, no DRC
-violation and positive slack at both corners. Its core utilization of 10 %
-leaves room for its pins, so the die is large for its cells, and tap cells
-make up most of the instances of the final report. The worst setup path
-(+87.9 ps at WC) runs from the maintenance offer ``maint_i`` into the command
-register of the issue stage, and the worst hold path (+6.5 ps at BC) from
-``rst_ni`` to a reset pin. The unit changed after this layout, and its
-timing before placement on this version is given in `Timing of the parts
-before placement`_.
+bank groups) on the source copy of 2026-12-23 06:45:57 UTC, whose RTL is that
+of this version but for the wording of one comment, with the kept rows and
+the water-mark rules. The flow took 56 minutes up to global routing with two
+threads, beside other layout steps, and 33 minutes from there with six, 27 of
+them in detailed routing, at a peak of 16.5 GB. It ended with every net
+routed, no DRC violation and positive slack at both corners. Its core
+utilization of 10 % leaves room for its pins, so the die is large for its
+cells, and tap cells make up most of the instances of the final report. The
+worst setup path (+92.8 ps at WC) runs from ``traffic_en_i`` into the chain
+register of the issue stage, and the maintenance offer ``maint_i`` into the
+command register follows at +95.6 ps. The worst path between two registers
+has +275.6 ps. Hold has +5.0 ps at WC and +6.9 ps at BC, where the worst path
+runs from ``maint_i`` into the command register. The unit has one clock and no
+crossing.
 
 ``lmb_timing`` was laid out at its layout size (one sub-channel, two bank
 groups, 53,797 cells from synthesis) in 46 minutes, with a peak of 16.4 GB.
