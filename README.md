@@ -290,7 +290,7 @@ built or a weakness that was found, with its reason.
 | Macro clock pins share clock-tree leaves | In the layout of `lmb_link` one leaf buffer of the clock tree drives up to four register-file clock pins, which leaves those macros about 127 ps late against the registers that feed them at BC. That skew is why their write data pins need hold buffers. Clustering the macro clock pins in pairs made hold worse in a trial, and it is not fixed. |
 | Register-file hold time has no fast-corner view | The platform register file gives a constant hold time of 50 ps at every slew and at both corners, so the fast-corner hold checks at the macro pins use the same value as the slow corner. |
 | Layout of lmb_wdata not done | The first `make pnr` of `lmb_wdata` at full size (source copy of 2026-12-22 04:41 UTC) had 971 endpoints failing setup after clock tree synthesis, all on paths from `cmd_i` through the bank arbitration of the early WR read, and the flow's repair left `wdat_ready_o` at -553.8 ps at WC. That path also carried 420 ps of clock insertion, because `syn/port_clock.tcl` gave its input a register's clock pin and its output the ideal edge. The script now gives both ends of a path from port to port the same pin, and lmb_wdata keeps `cmd_i` off its outputs and off the write data of its macros (Physical design, Layout). The second layout (source copy of 2026-12-22 06:21 UTC, hold margin 50 ps) passed clock tree synthesis with no setup violation and then stopped with an error in detailed routing after 5,043 s at a memory peak of 21.8 GB on six threads. Its log was not kept, so the cause is not known, and after two attempts the unit has no layout figures. A third run would use two threads to lower the router's memory. |
-| Two units laid out in parts | At their layout sizes `lmb_rdret` has 79,207 standard cells and 32 macros (one sub-channel, 8 slots, a 32-entry RD queue) and `lmb_pktdec` 58,251 (two read lanes), against about 40,000 for a unit layout, and the modules that make them large do not scale with any package size. `make pnr` therefore lays each out as two parts: `lmb_pktdec_wr` (33,589 cells) and `lmb_pktdec_rd` (25,099), and the two halves of `lmb_rdret`, `lmb_rdret_mem` (40,743, on both clocks) and `lmb_rdret_link` (38,705 and 32 macros) (`make pnr-cells`, source copy of 2026-12-22 05:49:15 UTC). `lmb_pktdec_wr`, `lmb_pktdec_rd` and `lmb_rdret_mem` are laid out clean, and `lmb_rdret_link` is not laid out. The event merge of `lmb_pktdec` (60 cells) is in neither part and is not laid out. Ports between two parts carry the 30 % port delays at both ends, so the ready signals of `lmb_rdret_link`, formed from its valid inputs with no register between, keep 40 % of the link cycle inside the part (Physical design, Units in parts). `lmb_cfg` is at 43,857 cells. `make pnr-sta` on the source copy of 2026-12-22 10:14:15 UTC timed the four parts, `lmb_queues` and `lmb_cfg` (now 46,164 cells) before placement at their layout sizes, with no endpoint failing at either corner. The smallest setup slack there is +204.9 ps, from `paddr_i` to `prdata_o` in `lmb_cfg`, then +248.2 ps on the position register of the write aligner in `lmb_pktdec_wr`, and the smallest hold slack +6.8 ps into a write data pin of a reassembly macro in `lmb_rdret_link`. Clocks are ideal and there are no wires before placement, so these are upper bounds for the layouts (Physical design, Timing of the parts before placement). |
+| Two units laid out in parts | At their layout sizes `lmb_rdret` has 79,207 standard cells and 32 macros (one sub-channel, 8 slots, a 32-entry RD queue) and `lmb_pktdec` 58,251 (two read lanes), against about 40,000 for a unit layout, and the modules that make them large do not scale with any package size. `make pnr` therefore lays each out as two parts: `lmb_pktdec_wr` (33,589 cells) and `lmb_pktdec_rd` (25,099), and the two halves of `lmb_rdret`, `lmb_rdret_mem` (40,743, on both clocks) and `lmb_rdret_link` (38,705 and 32 macros) (`make pnr-cells`, source copy of 2026-12-22 05:49:15 UTC, before the ECC events of `lmb_rdret_mem`). `lmb_pktdec_wr`, `lmb_pktdec_rd` and `lmb_rdret_mem` are laid out clean, and `lmb_rdret_link` is not laid out. The event merge of `lmb_pktdec` (60 cells) is in neither part and is not laid out. Ports between two parts carry the 30 % port delays at both ends, so the ready signals of `lmb_rdret_link`, formed from its valid inputs with no register between, keep 40 % of the link cycle inside the part (Physical design, Units in parts). `lmb_cfg` is at 45,900 cells at its layout size on this version (the flow's synthesis in its layout, source copy of 2026-12-23 03:54:13 UTC). `make pnr-sta` on the source copy of 2026-12-22 10:14:15 UTC timed the four parts, `lmb_queues` and `lmb_cfg` (then 46,164 cells, before the numbered copy request) before placement at their layout sizes, with no endpoint failing at either corner. The smallest setup slack there is +204.9 ps, from `paddr_i` to `prdata_o` in `lmb_cfg`, then +248.2 ps on the position register of the write aligner in `lmb_pktdec_wr`, and the smallest hold slack +6.8 ps into a write data pin of a reassembly macro in `lmb_rdret_link`. Clocks are ideal and there are no wires before placement, so these are upper bounds for the layouts (Physical design, Timing of the parts before placement). |
 | PHY read delay bound checked at the top level with one seed | The interface specification bounds the time from a RD on CA to its last beat on `phy_rd_data_i` at 125 memory cycles (Lucena-MBC interface specification, Timing of the PHY ports). The top-level testbench returns each read beat a fixed number of memory cycles after its cycle on `phy_rd_en_o`, two unless a test sets another PHY delay. In `make test`, `test_phy_delay` runs 500 random reads and writes of 32 to 256 bytes with the delay at the longest that the bound allows, 114 memory cycles at CL 36 and 93 at CL 120 (with `T_RTW` raised to 96), and at 57 at CL 36. The reference model checks every response, and the test checks that every RD's last beat comes within the bound and that at the longest delay some RD takes all of it. At 114, in seed 1 of the `make test` of commit 730cb82, up to 62 RDs of a sub-channel were unanswered at the PHY ports, two below the read capture's depth of 64. `make test` runs seed 1 and `make regress` seeds 2 and 3 as well, all on the reset timing set but for `T_RTW` at CL 120. `test_latency_range` runs CL from 30 to 120 with the PHY delay of two only, so the bound is reached at CL 36 and 120 alone. The read capture's unit tests hold each RD queue at its depth and one past it (`test_rdret_at_depth`, `test_rdret_layout_at_depth`). |
 | Eight latency pairs run at the top level, both beat queues full at once not shown | `LAT` allows CWL from 28 to 120, and the beat queue of `lmb_phyif` holds the WR sectors that can wait at the largest CWL (PHY interface, Beat queue). The unit test of `lmb_phyif` runs every CWL from 28 to 120 with BL16 WRs every 8 tCK, and fills the queue at CWL 120. At the top level, `test_latency_range` runs random reads and writes at eight pairs of CL and CWL, among them CWL 28, CWL 120 with CL 120, the widest gap each way between CL and CWL, and one odd pair (Lucena-MBC top-level test plan). A stream of row hits there gives WRs 8 tCK apart on both sub-channels at once, and at CWL 120 `c_queue_full` is hit. In seeds 1 to 3 of the two CWL 120 cases the longest such run was 35 to 39 WRs on sub-channel 0 and 29 to 33 on sub-channel 1, and the two runs overlapped for 22 to 26 WRs of each, where 14 fill the queue (`dv/top/test_latency_range.py`, seeds 1 to 3 as `make regress` runs them, in a run of that file alone, on sources no newer than commit fa1926c of 22 December, before the mends of this version). The link cannot feed both sub-channels at that rate for long, so the runs end well before the 96 WRs per sub-channel that the stream carries, while sub-channel 0 alone ran 95 in a row. In these runs the fast WRs of sub-channel 0 went out in tCK phase 0, where a sector waits one cycle less than the queue holds, so only sub-channel 1 can have filled its queue. The coverage data merges the two sub-channels' copies of the beat queue, so it does not show which copy was full. `test_phy_delay` runs CWL 118 at CL 120 and the other tests CWL 34 and 38. The other CWLs run in the unit test only. |
 | `LAT` takes unsupported latencies | The block supports CL up to 120 and CWL from 28 to 120 tCK (Registers, Latency and initialization), but `LAT` takes any value without `pslverr_o`. At the fastest WR rate a CWL from 123 overfills the beat queue of `lmb_phyif`, and from 135 wrong beats are placed (Design review, B5). Only the assertion `a_latency_range` of `lmb_phyif` catches such a value, in simulation, once initialization is done. `test_latency_range` runs the edges of the supported range, CWL 28 and 120 and CL 120, but no test writes an unsupported value. |
