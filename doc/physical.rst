@@ -1047,20 +1047,20 @@ folder holds them only until it is removed.
      - 2026-12-23 06:45:57 UTC
    * - ``lmb_admit``
      - SLOTS=16 BANK_GROUPS=2
-     - 37,450
+     - 37,375
      - 0
-     - 4,788
-     - 35,988
+     - 4,780
+     - 35,938
      - 0
      - 0
      - ``clk_mem_i``
-     - 19.6
-     - 357.6
-     - 26.0
-     - 6.6
-     - not timed
-     - not timed
-     - 2026-12-22 03:39:58 UTC
+     - 57.0
+     - 439.3
+     - 14.7
+     - 2.6
+     - 244.4
+     - 0
+     - 2026-12-23 06:45:59 UTC
    * - ``lmb_phyif``
      - SUBCHANNELS=1 INIT_ENTRIES=8
      - 22,999
@@ -1308,16 +1308,22 @@ corners. Its worst setup path (+53.7 ps at WC) runs from a timing limit of
 The worst hold path (+4.8 ps at BC) runs from ``ref_2x_i`` into its register.
 
 ``lmb_admit`` was laid out at its layout size (16 slots, two bank groups,
-32,159 cells from synthesis) in 61 minutes, with a peak of 12.6 GB, beside a
-CI run. It ended with every net routed, no DRC violation and positive slack
-at both corners. Its worst setup path (+19.6 ps at WC) runs from ``cfg_i``
-to ``wreq_ready_o``, port to port, so it holds both port delays of 30 %. The
-worst path that ends in a register inside the unit is the read-wait count of
-a new slot in ``u_slots`` (+55.6 ps from ``cmd_i``), the same count that is
-the worst path of the whole design before layout. The worst hold path
-(+6.6 ps at BC) runs from ``wreq_i`` into the request register of stage one.
-This layout predates the scrub hold, and the changed unit has been neither
-synthesized nor laid out.
+32,134 cells from synthesis) on the source copy of 2026-12-23 06:45:59 UTC,
+whose RTL is that of this version, with the scrub hold. The flow took 67
+minutes up to global routing with two threads, beside other layout steps,
+and 33 minutes from there with seven, 28 of them in detailed routing, at a
+peak of 12.4 GB. It ended with every net routed, no DRC violation and
+positive slack at both corners. The worst setup path (+57.0 ps at WC) is the
+read-wait count of a new slot in ``u_slots`` from ``cmd_i``, the same count
+that is the worst path of the whole design before layout, and the worst
+between two registers (+501.6 ps) ends there too, from the pending flags of
+``u_tags``. The worst path from port to port has +109.5 ps (``cfg_i`` to
+``scrub_ready_o``, both port delays of 30 %). The worst hold path (+2.6 ps at
+BC) is the removal check of ``rst_ni`` at a register of the drop events, and
+hold has +14.7 ps at WC. The unit's only crossing is cut at its ports: the
+write request from the FIFO of ``lmb_queues`` on the link clock to
+``wreq_ready_o`` meets its share of the bound with +244.4 ps at WC (66
+endpoints, none failing; see `Constraints`_).
 
 ``lmb_phyif`` was laid out at its layout size (one sub-channel, eight
 initialization entries, 18,992 cells and six ``fakeregfile_64x64`` from
