@@ -1514,8 +1514,9 @@ The worst setup path (+6.5 ps at WC on ``pclk_i``) is the APB read mux from
 ``paddr_i`` to ``prdata_o``, port to port with both port delays of 30 %,
 and the worst that ends in a register has +175.2 ps (``paddr_i`` into the
 committed image of ``u_regs``). The layout fails its sign-off on hold. At BC
-11 endpoints fail removal, all reset pins of registers, by up to 3.2 ps
-(``rst_mem_ni`` to ``u_seq/mem_cfg_o[390]``, -1.2 ps at WC). ``make
+11 endpoints fail removal by up to 3.2 ps, all of them reset pins of the
+settings register ``mem_cfg_o`` of ``u_seq`` reached from ``rst_mem_ni``
+(``mem_cfg_o[390]`` the worst, and five of them also at WC, by up to 1.2 ps). ``make
 hold-drift HOLD_TOP=lmb_cfg`` gives them +6.2 ps at worst on the estimates
 of global routing, where the flow last repairs hold, and up to 11.0 ps less
 after extraction. Every one has more than 1,200 ps of setup slack, so a hold
