@@ -953,6 +953,28 @@ aligner through the words that it shows and the write decoder back into the
 position, in one link cycle. Clocks are still ideal and there are no wires
 here, so this slack is an upper bound for the layout.
 
+The crossings were timed against the bounds before placement in two later
+runs of ``make pnr-sta``: ``lmb_queues``, ``lmb_rdret_mem`` and
+``lmb_rdret_link`` on the source copies of 2026-12-23 03:13:36, 03:41:44 and
+03:49:15 UTC, and ``lmb_link``, ``lmb_wdata`` and ``lmb_admit`` on that of
+07:26:17 UTC. The RTL of these tops in those copies is that of this version.
+Each bound is 1739 ps, and no crossing endpoint fails at either corner. A
+port-cut top (see `Constraints`_) has crossing paths only from the side of
+its virtual clock.
+
+================== =============================== ======== ======== =========
+Top                Launch to capture               Slack WC Slack BC Endpoints
+================== =============================== ======== ======== =========
+``lmb_queues``     ``clk_link_i`` to ``clk_mem_i`` +891.3   +1050.4  414
+                   ``clk_mem_i`` to ``clk_link_i`` +1571.5  +1664.7  23
+``lmb_rdret_mem``  ``clk_link_i`` to ``clk_mem_i`` +1512.1  +1632.2  22
+                   ``clk_mem_i`` to ``clk_link_i`` +955.3   +1093.5  841
+``lmb_rdret_link`` ``clk_mem_i`` to ``clk_link_i`` +283.7   +484.2   2865
+``lmb_link``       ``clk_link_i`` to ``pclk_i``    +981.2   +1094.9  1
+``lmb_wdata``      ``clk_link_i`` to ``clk_mem_i`` +1108.9  +1168.1  1026
+``lmb_admit``      ``clk_link_i`` to ``clk_mem_i`` +311.1   +495.9   66
+================== =============================== ======== ======== =========
+
 ``lmb_sched`` was timed the same way on the RTL of this version (``make
 pnr-sta PNR_TOPS=lmb_sched``, source copy of 2026-12-23 04:47:48 UTC), at its
 layout size of one sub-channel, 16 slots and two bank groups. It has 21,313
@@ -1264,24 +1286,30 @@ of ``lmb_sched``, ``lmb_timing``, ``lmb_admit`` and ``lmb_phyif`` (copies of
 22 December, 01:58:46, 02:53:18, 03:39:58 and 05:37:03 UTC) gave the flow six
 threads (``make pnr NUM_CORES=6``), the earlier ones two.
 
-The row of ``lmb_refresh`` comes from ``make pnr PNR_TOPS=lmb_refresh``
-on the source copy of 2026-12-23 04:29:27 UTC, and ``scripts/pnr_table.py
---keep`` was given its work folder alone. Three of the other rows are of
-earlier sources, because their units changed after their copies. ``lmb_sched``
-changed in the rows kept for a waiting hit and in the water marks,
-``lmb_admit`` in the scrub hold, and ``lmb_phyif`` in the initialization
-sequencer, where an MRW or MPC entry now releases RESET_n first. No layout of
-the changed ``lmb_sched``, ``lmb_admit`` or ``lmb_phyif`` has finished. The RTL
-of ``lmb_timing``, ``lmb_link``, ``lmb_queues``, ``lmb_rdret_mem`` and the
-two parts of ``lmb_pktdec`` is that of this version.
+Five rows are of this version and carry the crossing bounds: ``lmb_refresh``
+(source copy of 2026-12-23 04:29:27 UTC), ``lmb_cfg`` (03:54:13 UTC), and
+``lmb_sched``, ``lmb_admit`` and ``lmb_queues`` (06:45:57 to 06:46:01 UTC).
+These copies differ from this version in the wording of a comment at most.
+The last three were run in two steps. The flow went up to global routing
+for all three at once with two threads each (the ORFS target ``grt`` on the
+folder and copy of ``make pnr``), beside the detailed routing of
+``lmb_cfg``, and ``make pnr-unit-<unit>`` then took each from there to its
+sign-off, one unit at a time, with six or seven threads, so that no two
+detailed routes ran at once. ``scripts/pnr_table.py --keep`` was given each
+work folder alone.
 
-Every row but that of ``lmb_refresh`` predates the crossing bounds of
-`Timing exceptions`_, so it reads ``not timed`` in the crossing columns. This
-matters for ``lmb_queues`` and ``lmb_rdret_mem``, which have two clocks, and
-for ``lmb_link`` and ``lmb_admit``, whose ports cut a crossing (see
-`Constraints`_). Their paths between two clocks were not checked in these
-layouts. The other five tops have one clock and no such port, so they have
-no crossing path and the bounds do not change their figures.
+The rows of ``lmb_timing``, ``lmb_link``, ``lmb_rdret_mem``, ``lmb_phyif``
+and the two parts of ``lmb_pktdec`` are of earlier sources and predate the
+crossing bounds of `Timing exceptions`_, so they read ``not timed`` in the
+crossing columns. The RTL of all but ``lmb_phyif`` is that of this version.
+``lmb_phyif`` changed after its layout in the initialization sequencer, where
+an MRW or MPC entry now releases RESET_n first. The bounds matter for
+``lmb_rdret_mem``, which has two clocks, and for ``lmb_link``, whose port
+``link_up_o`` feeds a synchronizer of ``lmb_cfg`` (see `Constraints`_). Their
+paths between two clocks were timed against the bounds before placement only
+(`Timing of the parts before placement`_). The other four have one clock and
+no such port, so they have no crossing path and the bounds do not change
+their figures.
 
 ``lmb_sched`` was laid out at its layout size (one sub-channel, 16 slots, two
 bank groups) on the source copy of 2026-12-23 06:45:57 UTC, whose RTL is that
@@ -1603,13 +1631,13 @@ What has not been run
   settings. Their figures come from the whole-design run above.
 - A layout of the whole design, so the margins of `Whole design`_ after
   placement and routing are not known.
-- A finished layout of ``lmb_wdata``, ``lmb_cfg`` and ``lmb_rdret_link``,
-  a finished layout of ``lmb_sched``, ``lmb_admit`` and ``lmb_phyif`` on
-  their sources of this version, a layout of ``lmb_link``
-  with its hold margin, and a finished one of ``lmb_phyif`` with its hold
-  margin.
-- Timing against the crossing bounds after layout, for any top with two
-  clocks or with ports that cut a crossing.
+- A finished layout of ``lmb_wdata`` and ``lmb_rdret_link``, a layout of
+  ``lmb_phyif`` on its sources of this version, a layout of ``lmb_link`` with
+  its hold margin, a finished one of ``lmb_phyif`` with its hold margin, and
+  a layout of ``lmb_cfg`` with a hold margin.
+- Timing against the crossing bounds after layout for ``lmb_rdret_mem``,
+  ``lmb_link``, ``lmb_wdata`` and ``lmb_rdret_link``, which were timed against
+  them before placement only.
 - The top-level test (``make gls``) and the X check (``make xcheck``) on
   the full-size netlist of `Whole design`_. Both have run only on the reduced
   netlist of `Reduced netlist`_ (see `Gate-level results`_). At the costs of
