@@ -1176,9 +1176,9 @@ folder holds them only until it is removed.
      - 851.9
      - 22.0
      - 1.8
-     - not timed
-     - not timed
-     - 2026-12-22 10:24:23 UTC
+     - 781.8
+     - 0
+     - 2026-12-23 06:46:01 UTC
    * -
      -
      -
@@ -1592,13 +1592,20 @@ itself), and the worst hold path (+0.1 ps at BC) is the removal check of
 ``rst_ni`` at ``wdat_valid_o``.
 
 ``lmb_queues`` was laid out at its layout size (one sub-channel, 8 slots, two
-bank groups, write data 256 bits wide) in 31 minutes with a peak of 13.0 GB,
-18 minutes of it in detailed routing. Every net is routed, the router left no
-DRC violation, and both clocks have positive slack at both corners. The worst
-setup path (+366.0 ps at WC on ``clk_mem_i``) runs from ``wrq_push_i`` into
-the row-hit flags of the write queue, and the worst hold path (+1.8 ps at BC
-on ``clk_link_i``) is the removal check of ``rst_link_ni`` at the read
-request crossing.
+bank groups, write data 256 bits wide, 34,460 cells from synthesis) on the
+source copy of 2026-12-23 06:46:01 UTC, with the crossing bounds. The flow
+took 60 minutes up to global routing with two threads, beside other layout
+steps, and 37 minutes from there with seven, 31 of them in detailed routing,
+at a peak of 13.4 GB. Every net is routed, the router left no DRC violation,
+and both clocks have positive slack at both corners. Every crossing meets its
+bound, the closest from the link to the memory clock with +781.8 ps at WC
+(414 endpoints), against +891.3 ps before placement. The worst setup path
+(+366.0 ps at WC on ``clk_mem_i``) runs from ``wrq_push_i`` into the row-hit
+flags of the write queue, and the worst hold path (+1.8 ps at BC on
+``clk_link_i``) is the removal check of ``rst_link_ni`` at the read request
+crossing. Slack within each clock is the same as in its layout on the copy
+of 2026-12-22 10:24:23 UTC, whose RTL of this unit was the same and whose
+constraints had no crossing bound.
 
 ``lmb_rdret_mem``, the memory-side half of ``lmb_rdret`` at one
 sub-channel, 8 slots and a 32-entry RD queue, was laid out in 36 minutes with
@@ -1609,8 +1616,8 @@ corners. The worst setup path (+214.1 ps at WC on ``clk_mem_i``) runs from
 hold path (+1.5 ps at BC on ``clk_mem_i``) is the removal check of
 ``rst_mem_ni`` at the event register of the scrub counter.
 
-The layouts of ``lmb_pktdec_rd``, ``lmb_pktdec_wr``, ``lmb_queues`` and
-``lmb_rdret_mem`` ran with six threads on source copies whose RTL of these
+The layouts of ``lmb_pktdec_rd``, ``lmb_pktdec_wr`` and ``lmb_rdret_mem``
+ran with six threads on source copies whose RTL of these
 units is that of this version.
 
 A third layout of ``lmb_phyif``, the first with its hold margin of 50 ps
