@@ -399,13 +399,13 @@ module finishes. Note that the area script does not size for speed, so the
 slack below is somewhat pessimistic against a speed mapping.
 
 The figures below are those of ``make synth`` (``SYNTH_TOPS`` at its
-default, ``lmb_top``) on a source copy taken at 2026-12-23 02:36:28 UTC.
-Yosys took 65 minutes and peaked at 5.6 GB, and the whole target 100 minutes
-at a peak of 7.9 GB (``/usr/bin/time``), of which 1,449 s were the
-electrical repair, on a machine shared with other builds. Every clock is met
-at both corners, and no endpoint has negative setup or hold slack. Cells are
-the synthesized cell instances per block in the report, and slack is in
-picoseconds.
+default, ``lmb_top``) on a source copy taken at 2026-12-23 08:38:52 UTC
+(commit 5362aba), whose RTL is that of this version. Yosys took 58 minutes
+and peaked at 6.9 GB, and the whole target 86 minutes at a peak of 8.3 GB
+(``/usr/bin/time``), of which 1,111 s were the electrical repair, on a
+machine shared with layouts. Every clock is met at both corners, and no
+endpoint has negative setup or hold slack. Cells are the synthesized cell
+instances per block in the report, and slack is in picoseconds.
 
 .. list-table::
    :header-rows: 1
@@ -416,29 +416,29 @@ picoseconds.
      - Failing endpoints (WC)
      - Worst setup path ending in the block (WC slack, ps)
    * - ``lmb_queues``
-     - 394,041
+     - 394,046
      - 0
-     - +625.1 on ``clk_mem_i``, ``u_queues.g_sc[1].u_rdq/valid_q[62]`` to ``u_queues.g_sc[1].u_rdq/u_order/upper_bank_q[950]``
+     - +622.8 on ``clk_mem_i``, ``u_queues.g_sc[1].u_rdq/valid_q[62]`` to ``u_queues.g_sc[1].u_rdq/u_order/upper_bank_q[950]``
    * - ``lmb_timing``
-     - 318,416
+     - 318,450
      - 0
-     - +627.2 on ``clk_mem_i``, ``u_cfg/u_seq/mem_cfg_o[882]`` to ``u_timing/g_sc[1].u_sc/g_group[0].flag_close[121]``
+     - +628.4 on ``clk_mem_i``, ``u_cfg/u_seq/mem_cfg_o[882]`` to ``u_timing/g_sc[1].u_sc/g_group[0].flag_close[121]``
    * - ``lmb_sched``
-     - 317,372
+     - 396,242
      - 0
-     - +457.0 on ``clk_mem_i``, ``u_refresh.g_sc[0].u_sc/g_rank[0].u_rank/offer_o[22]`` to ``u_sched.idle_o``
+     - +467.8 on ``clk_mem_i``, ``u_refresh.g_sc[0].u_sc/g_rank[0].u_rank/offer_o[22]`` to ``u_sched.idle_o``
    * - ``lmb_rdret``
-     - 156,825
+     - 155,703
      - 0
      - +409.4 on ``clk_link_i``, ``u_link.u_tx/una_q[4]`` to ``u_rdret.u_link.u_packer/cq_count_q[4]``
    * - ``lmb_admit``
-     - 93,915
+     - 94,072
      - 0
-     - +60.0 on ``clk_mem_i``, ``u_admit/u_tags/blocked_o[117]`` to ``u_admit/u_slots/rwait_q[270]``
+     - +98.3 on ``clk_mem_i``, ``u_admit/u_tags/blocked_o[117]`` to ``u_admit/u_slots/rwait_q[407]``
    * - ``lmb_cfg``
-     - 83,792
+     - 84,154
      - 0
-     - +526.4 on ``pclk_i``, ``paddr_i[8]`` to ``u_cfg/u_regs/xfer_o[19]``
+     - +523.9 on ``pclk_i``, ``paddr_i[4]`` to ``u_cfg/u_regs/committed_q[1029]``
    * - ``lmb_pktdec``
      - 77,276
      - 0
@@ -446,23 +446,23 @@ picoseconds.
    * - ``lmb_phyif``
      - 38,129
      - 0
-     - +533.2 on ``clk_mem_i``, ``u_cfg/u_seq/table_count_q[4]`` to ``u_phyif/g_sc[0].u_beats/rd_tl_q[17]``
+     - +533.1 on ``clk_mem_i``, ``u_cfg/u_seq/table_count_q[4]`` to ``u_phyif/g_sc[0].u_beats/rd_tl_q[17]``
    * - ``lmb_wdata``
      - 37,241
      - 0
-     - +846.3 on ``clk_mem_i``, ``u_sched.g_sc[0].u_sc/u_issue/cmd_o[127]`` to ``u_wdata/u_wdat_in/count_o[1]``
+     - +841.9 on ``clk_mem_i``, ``u_sched.g_sc[1].u_sc/u_issue/cmd_o[127]`` to ``u_wdata/u_wdat_in/count_o[1]``
    * - ``lmb_link``
      - 32,599
      - 0
      - +708.2 on ``clk_link_i``, ``tx_ready_i`` to ``u_link.u_tx/replay_o``
    * - ``lmb_refresh``
-     - 12,468
+     - 12,585
      - 0
-     - +445.5 on ``clk_mem_i``, ``u_refresh.g_sc[0].u_sc/g_rank[0].u_rank/offer_o[22]`` to ``u_refresh.g_sc[0].u_sc/levels_q[0]``
+     - +394.3 on ``clk_mem_i``, ``u_refresh.g_sc[1].u_sc/g_rank[0].u_rank/offer_o[22]`` to ``u_refresh.g_sc[1].u_sc/levels_q[1]``
    * - ``lmb_top``
-     - 1,562,745
+     - 1,641,168
      - 0
-     - +224.3 on ``pclk_i``, ``paddr_i[6]`` to ``prdata_o[9]``
+     - +222.1 on ``pclk_i``, ``paddr_i[6]`` to ``prdata_o[0]``
 
 The row of ``lmb_top`` gives the whole design. Of its cells, 665 are in the
 top itself and six in the three reset synchronizers, and its path is the APB
@@ -472,8 +472,8 @@ read multiplexer from port to port.
 Clock       Period Setup WC  Setup BC  Hold WC   Hold BC
 =========== ====== ========= ========= ========= =========
 clk_link_i  1739   305.3     969.5     54.3      10.3
-clk_mem_i   1818   60.0      964.3     11.1      3.1
-pclk_i      1818   224.3     482.7     44.0      18.9
+clk_mem_i   1818   98.3      981.8     11.1      3.1
+pclk_i      1818   222.1     479.7     44.0      19.0
 =========== ====== ========= ========= ========= =========
 
 The worst memory-clock path ends in ``lmb_admit``, from the tag table's
@@ -484,34 +484,26 @@ from the input register of the beat queue into a write data pin of a backlog
 macro. Ports that feed a register straight are repaired for hold in layout in
 any case.
 
-The constraint file of the copy predates the crossing bounds of `Timing
-exceptions`_, so the crossings of the whole design come from ``syn/sta.tcl``
-and ``syn/constraints.sdc`` of this version, run by hand in OpenROAD on the database of the same ``make synth``
-(``1_synth.odb``), since no make target times an existing database. The slack within each clock is the same
-as above, and no crossing endpoint fails.
+The crossings of the same run, against the bounds of `Timing exceptions`_,
+meet every bound.
 
 ========== ========== ===== ======== ======== ========= ========== ==========
 launch     capture    bound slack WC slack BC endpoints failing WC failing BC
 ========== ========== ===== ======== ======== ========= ========== ==========
-clk_link_i clk_mem_i  1739  928.6    1345.8   1173      0          0
-clk_link_i pclk_i     1739  1092.6   1430.1   101       0          0
-clk_mem_i  clk_link_i 1739  601.9    1184.0   5618      0          0
-clk_mem_i  pclk_i     1818  1141.5   1490.8   253       0          0
+clk_link_i clk_mem_i  1739  930.9    1347.0   1173      0          0
+clk_link_i pclk_i     1739  1103.5   1434.1   101       0          0
+clk_mem_i  clk_link_i 1739  576.5    1174.7   5618      0          0
+clk_mem_i  pclk_i     1818  1186.6   1514.5   257       0          0
 pclk_i     clk_link_i 1739  1603.8   1679.9   1         0          0
-pclk_i     clk_mem_i  1818  1637.9   1735.7   2047      0          0
+pclk_i     clk_mem_i  1818  1637.9   1735.7   2052      0          0
 ========== ========== ===== ======== ======== ========= ========== ==========
 
-The copy holds the RTL of this version except in four units, which changed
-after it: ``lmb_cfg`` (a numbered request for the committed copy, with its own
-``lmb_cdc_hold``), ``lmb_refresh`` (``lmb_refresh_rank``), ``lmb_sched``
-(rows kept for a waiting hit, and the water marks) and ``lmb_admit`` (the
-scrub hold). So the netlist above is a full-size netlist of ``lmb_top``, but
-not of this version, and the whole design has not been synthesized again
-since. Of the four units, ``lmb_sched`` has been timed at its layout size
-before placement (`Timing of the parts before placement`_), ``lmb_refresh``
-has been laid out on sources of this version, and the layout of ``lmb_cfg``
-has not finished (`Layout results`_). The changed ``lmb_admit`` has not been
-synthesized.
+Against the copy of 2026-12-23 02:36:28 UTC (commit 29b1ef0), before the
+mends of ``lmb_cfg``, ``lmb_refresh``, ``lmb_sched`` and ``lmb_admit``, the
+design grew by 78,423 cells, 78,870 of them in ``lmb_sched``, where the kept
+rows and the stretched drain add a fresh bit and its compares per bank. The
+memory clock gained 38.3 ps on the same path in ``lmb_admit``, and the
+smallest crossing slack fell from +601.9 to +576.5 ps.
 
 The unit documents that give synthesis figures take them from the table above.
 A unit synthesized alone with ``make synth SYNTH_TOPS=<unit>`` sees the 30 %
@@ -579,12 +571,12 @@ units are not those of this version. ``lmb_sched``, ``lmb_refresh``,
 source copy of 2026-12-23 04:47:48 UTC (`Timing of the parts before
 placement`_), and those of ``lmb_cfg`` and ``lmb_refresh`` come from the
 flow's synthesis in their layouts of `Layout results`_ (source
-copies of 2026-12-23 03:54:13 and 04:29:27 UTC). All three hold the RTL of
-this version, and the count of ``lmb_admit`` is of earlier sources. The
-counts at full size are the synthesized cells of each block inside
-``lmb_top`` in `Whole design`_, from the copy of 2026-12-23 02:36:28 UTC,
-after which ``lmb_cfg``, ``lmb_refresh``, ``lmb_sched`` and ``lmb_admit``
-changed.
+copies of 2026-12-23 03:54:13 and 04:29:27 UTC). The count of ``lmb_admit``
+comes from the flow's synthesis in its layout (source copy of 2026-12-23
+06:45:59 UTC). All four hold the RTL of this version. The counts at full
+size are the synthesized cells of each block inside ``lmb_top`` in `Whole
+design`_, from the copy of 2026-12-23 08:38:52 UTC, which holds the RTL of
+this version.
 
 .. list-table::
    :header-rows: 1
@@ -595,27 +587,27 @@ changed.
      - Defines for layout
      - Cells, layout size
    * - ``lmb_queues``
-     - 394,041
+     - 394,046
      - ``SUBCHANNELS=1``, ``SLOTS=8``, ``BANK_GROUPS=2``, ``WDATA_BITS=256``
      - 34,460
    * - ``lmb_timing``
-     - 318,416
+     - 318,450
      - ``SUBCHANNELS=1``, ``BANK_GROUPS=2``
      - 53,797
    * - ``lmb_sched``
-     - 317,372
+     - 396,242
      - ``SUBCHANNELS=1``, ``SLOTS=16``, ``BANK_GROUPS=2``
      - 21,313
    * - ``lmb_rdret``
-     - 156,825
+     - 155,703
      - ``SUBCHANNELS=1``, ``SLOTS=8``, ``CAPTURE_DEPTH=32``
      - 79,207 and 32 macros
    * - ``lmb_admit``
-     - 93,915
+     - 94,072
      - ``SLOTS=16``, ``BANK_GROUPS=2``
-     - 32,159
+     - 32,134
    * - ``lmb_cfg``
-     - 83,792
+     - 84,154
      - ``SUBCHANNELS=1``, ``SLOTS=16``, ``INIT_ENTRIES=8``
      - 45,900
    * - ``lmb_pktdec``
@@ -635,7 +627,7 @@ changed.
      - none
      - 32,043 and 8 macros
    * - ``lmb_refresh``
-     - 12,468
+     - 12,585
      - none
      - 13,184
 

@@ -428,11 +428,11 @@ Results
        register (the level register of a sub-channel). Worst hold slack
        +9.5 ps at the fast corner, from ``rst_ni`` to a reset pin
    * - ``make synth`` of ``lmb_top``, slow corner, before layout, source copy
-       of 2026-12-23 02:36:28 UTC (commit 29b1ef0), before the retirement
-       wake and the pairing after SRX (Physical design, Whole design)
-     - 12,468 cells in the block and no failing endpoint. The worst setup
-       path ending in the block has +445.5 ps, from the offer of rank 0
-       (``offer_o``) into the level register (``levels_q``) of sub-channel 0
+       of 2026-12-23 08:38:52 UTC (commit 5362aba, RTL of this version)
+       (Physical design, Whole design)
+     - 12,585 cells in the block and no failing endpoint. The worst setup
+       path ending in the block has +394.3 ps, from the offer of rank 0
+       (``offer_o``) into the level register (``levels_q``) of sub-channel 1
    * - ``make synth SYNTH_TOPS=lmb_refresh``, slow corner, before layout, on
        the ``lmb_refresh`` RTL of commit 201de48, before the retirement wake
        and the pairing after SRX

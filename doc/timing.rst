@@ -456,10 +456,10 @@ in its ninth cycle.
 Synthesis
 ---------
 
-In ``make synth`` of ``lmb_top`` on the copy of 2026-12-23 02:36:28 UTC
-(Physical design, Whole design), which holds the landed ``lmb_timing``, the
-block is 318,416 cells, and no endpoint in it fails at the slow corner. The
-worst setup path ending in it has +627.2 ps, from the settings of the
+In ``make synth`` of ``lmb_top`` on the copy of 2026-12-23 08:38:52 UTC
+(Physical design, Whole design), which holds the RTL of this version, the
+block is 318,450 cells, and no endpoint in it fails at the slow corner. The
+worst setup path ending in it has +628.4 ps, from the settings of the
 reconfiguration sequencer (``mem_cfg_o`` of ``lmb_cfg_seq``) into
 ``flag_close`` of bank group 0 in sub-channel 1.
 

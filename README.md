@@ -122,7 +122,7 @@ on the copy named in the row.
 | Random 64-byte reads with the PHY read delay at the bound of the PHY ports (114 memory cycles at CL 36), data-bus occupancy, lower sub-channel | 53.1% (sub-channel 1: 56.1%) | none | `make test`, `dv/top/test_phy_delay.py` longest_delay_read_bandwidth |
 | Timing-set commit under full random-read load, memory cycles (upper bound of the specification's count) | 218 (window 182) | within 1,000 | `make test`, `dv/top/test_reconfig.py` commit_latency |
 | RTL line and branch coverage, whole suite of CI | 99.2% of lines and 99.5% of branches. Every unit is at 93.4% of lines and 96.6% of branches or more, and every cover point of the test plan and every RTL cover property is hit (`c_drain_meets` of `lmb_sched_cand` 1,261 times) | at least 90% | `make ci` (`make test`, then `make coverage`, Coverage) |
-| Whole design at the slow corner before layout, worst setup slack, ps (source copy of 2026-12-23 02:36:28 UTC, commit 29b1ef0) | memory clock +60.0 (worst path inside lmb_admit), link clock +305.3, register clock +224.3. No endpoint fails, hold is positive at both corners (smallest +3.1 at BC), and the netlist has 1,562,745 cells. Timed again with the crossing bounds of `syn/constraints.sdc` (`syn/sta.tcl` and `syn/constraints.sdc` of this version run by hand in OpenROAD on the `1_synth.odb` of that `make synth`, no make target), every crossing path meets its bound (smallest slack +601.9, memory to link clock, 0 of 9,193 endpoints failing). The mends of `lmb_cfg`, `lmb_refresh`, `lmb_sched` and `lmb_admit_scrub` came after that copy (Physical design, Whole design) | 0 or more | `make synth` (Physical design, Whole design) |
+| Whole design at the slow corner before layout, worst setup slack, ps (source copy of 2026-12-23 08:38:52 UTC, commit 5362aba, RTL of this version) | memory clock +98.3 (worst path inside lmb_admit), link clock +305.3, register clock +222.1. No endpoint fails, hold is positive at both corners (smallest +3.1 at BC), and the netlist has 1,641,168 cells. Every crossing path meets its bound (smallest slack +576.5, memory to link clock, 0 of 9,202 endpoints failing) | 0 or more | `make synth` (Physical design, Whole design) |
 
 ## Layout
 
@@ -243,15 +243,15 @@ built or a weakness that was found, with its reason.
 
 | Item | Reason |
 |---|---|
-| Whole design timed before layout only | `make synth` of the source copy of 2026-12-23 02:36:28 UTC (commit 29b1ef0, hierarchy kept, area script, timed after the flow's electrical repair) meets all three clocks at the slow corner with +60.0 ps on the memory clock, the smallest margin, on a path inside lmb_admit, and every crossing path within its bound (Physical design, Whole design). The mends of the copy request in `lmb_cfg`, the sleeping-rank retirement and exit pairing in `lmb_refresh_rank`, the kept rows and water marks of `lmb_sched` and the scrub hold came after that copy and are timed only as units or parts (`make pnr-sta` of `lmb_sched` at its layout size: +360.8 ps setup at WC, +7.0 ps hold at BC). The netlist is not sized for speed, wires are estimated from wire-load models, and no layout of the whole design exists, so the margin after placement and routing is not known. |
+| Whole design timed before layout only | `make synth` of the source copy of 2026-12-23 08:38:52 UTC (commit 5362aba, RTL of this version, hierarchy kept, area script, timed after the flow's electrical repair) meets all three clocks at the slow corner with +98.3 ps on the memory clock, the smallest margin, on a path inside lmb_admit, and every crossing path within its bound (Physical design, Whole design). The netlist is not sized for speed, wires are estimated from wire-load models, and no layout of the whole design exists, so the margin after placement and routing is not known. |
 | Whole design maps only with the ABC area script | With the speed script and a flattened design the final mapping of the whole design did not finish, so `syn/config.mk` keeps the hierarchy and uses the area script. The slack figures are thus of a netlist not sized for speed. |
-| Area | The whole design is 1,562,745 cells in `make synth` of the copy of 2026-12-23 02:36:28 UTC (lmb_queues 394,041, lmb_timing 318,416, lmb_sched 317,372, lmb_rdret 156,825). Past 40,000 cells, layout runs at reduced sizes, and `lmb_pktdec` and `lmb_rdret` in parts (Physical design, Layout). |
+| Area | The whole design is 1,641,168 cells in `make synth` of the copy of 2026-12-23 08:38:52 UTC (lmb_sched 396,242, lmb_queues 394,046, lmb_timing 318,450, lmb_rdret 155,703). The kept rows and drain stretch added about 79,000 cells to lmb_sched. Past 40,000 cells, layout runs at reduced sizes, and `lmb_pktdec` and `lmb_rdret` in parts (Physical design, Layout). |
 | Maintenance commands wait for the yield | The offers of lmb_refresh are registered, and the scheduler grants an offer only once the yield it registered from the previous cycle's offer keeps requests off the rank. A refresh, precharge, mode write, ZQ command, PDE or SRE whose offer is shown when its command becomes permitted is therefore on `cmd_o` one memory cycle after the first cycle in which the DDR5 timing allows it, or two when its rank has a command on `cmd_o` in that cycle, that is two or three cycles after `timing_ok_i` first permits it. PDX and SRX need no yield and issue in the first allowed cycle. `dv/unit/sched/test_maint_delay.py` (`make test` of the `.ci/run` of commit 730cb82, where both nodes print the same figures) measured this against the DDR5 checker of `dv/common` under host traffic with power-down, ZQ calibration, retirements and a refresh-mode change. Of 461 commands whose offer was shown from the cycle it was made, 417 took one cycle, 29 PREsb and REFsb took two behind a command to another bank index of their rank, and the 15 PDX and SRX none (Command scheduler, Results). |
 | A maintenance offer can be passed over by the other rank's | Each sub-channel shows one offer, and the offer shown keeps its place until it is withdrawn or only the other rank's command is permitted. An offer whose command becomes permitted while the other rank's offer holds the place waits for that offer's grant, and gets its place at most three memory cycles later, so it issues up to three cycles later than the bound above (Command scheduler, Maintenance commands). In `test_maint_delay` (`make test` of commit 730cb82) six of 645 maintenance commands were passed over so, and got their place one or two cycles later. `test_maint_delay[all]` checks the place and the delay of every offer, including those that wait unseen behind the other rank's, which it reads inside `lmb_refresh_sc`. The bound holds while the waiting command stays permitted. An offer whose permission lapses before its grant can lose its place again to a permitted offer of the other rank and wait once more, and no test has reached that case. From the RTL, a rank held for its sequence gets no command that could take a permission back, so such a lapse needs a timing commit that lengthens a limit or, under same-bank refresh, a command to another bank index of the rank that was decided before the yield. Once the permission is back, the offer again waits for at most one grant of the other rank, so no rank starves, but the total wait is neither bounded in the scheduler document nor tested. |
 | Separate requests to one bank 20 tCK apart | The bursts of one request issue at the slot-rounded T_CCD_L (12 tCK for reads, T_CCD_L_WR of 44 tCK for writes at the reset timing), but two requests to one bank are 20 tCK apart, because stage one of the queues names the next winner of a bank only after the previous entry has been removed. `test_perf` single_bank_stream measures 256-byte reads to one bank against the 66.7% of the data bus that the DRAM allows and fails its floor of 95% of that limit, scaled down by the time a refresh held the rank (`STREAM_TOLERANCE` in `dv/top/test_perf.py`, figure `single_bank_read_stream`). It stays in the suite as an expected failure. The default address map spreads consecutive blocks over sub-channels, ranks and banks, so the random and sequential figures are not affected. |
 | Look-ahead permissions pause after a bound change | In the cycle after any change of the timing bounds or the refresh mode (a swap window opening or closing, a power or refresh-rate commit), `ok_ahead_o` of lmb_timing permits nothing, so the scheduler's pick stage loses one cycle of picks at each such change. The issue stage still checks `ok_o`, so no limit is broken. The assertion that the next `ok_o` permits nothing that `ok_ahead_o` refused is checked per rank and skips a rank that had a command. The finer rule per command is checked only by the timing unit's testbench. |
 | Refresh-mode change with a refresh interval shorter than T_RFC1 | In a development run of the scheduler unit test with `REF_TREFI` at 1,200 memory cycles in 2x mode, shorter than T_RFC1, the return from 2x mode did not finish: extra REFab came 163 cycles apart and three ranks got no mode write in 1,400 cycles. Such an interval leaves a rank no time outside refresh. The register document gives no rule against it, and the case is not kept as a test. |
-| Early WR read from the command bus | lmb_wdata reads the SRAM in the WR's own cycle, addressed from the scheduler's command register, so that register still reaches the bank enables and addresses and the fill and forward state in one cycle. No output of lmb_wdata depends on it, because the write data waits in a two-entry queue whose ready is registered, and each fill is done one cycle later for it (Write buffer). In `make synth SYNTH_TOPS=lmb_wdata` on the `lmb_wdata` RTL of commit cd63dfa, which differs from this version in assertions only, the worst path starts at `cmd_i` and has +405.7 ps, against -21.9 ps to `wdat_ready_o` on the RTL before that commit. In the whole-design `make synth` of 29b1ef0 the worst path ending in lmb_wdata has +846.3 ps, from the scheduler's command register. |
+| Early WR read from the command bus | lmb_wdata reads the SRAM in the WR's own cycle, addressed from the scheduler's command register, so that register still reaches the bank enables and addresses and the fill and forward state in one cycle. No output of lmb_wdata depends on it, because the write data waits in a two-entry queue whose ready is registered, and each fill is done one cycle later for it (Write buffer). In `make synth SYNTH_TOPS=lmb_wdata` on the `lmb_wdata` RTL of commit cd63dfa, which differs from this version in assertions only, the worst path starts at `cmd_i` and has +405.7 ps, against -21.9 ps to `wdat_ready_o` on the RTL before that commit. In the whole-design `make synth` of 5362aba the worst path ending in lmb_wdata has +841.9 ps, from the scheduler's command register. |
 | Power-down waits a little longer than needed | No PDE is decided until CL + 11 tCK after the rank's last RD and T_WR + 3 tCK after its last WR, rounded up to memory cycles, plus three cycles of the offer pipeline, a few cycles past the DDR5 minimum that the specification states. |
 | ZQCal Start can be late by one refresh | A due ZQCal Start goes ahead of any refresh that has room, but a refresh already under way finishes first, so the Start can come up to T_WR + T_RP + T_RFC after it fell due. |
 | Scrub hold checked on two timing sets only | The hold that keeps a scrub RD to `SCRUB_RATE` after the previous one is checked in the admission unit test and by `make test` at the top level, with scrub alone and beside host reads and writes. At the reset timing `test_scrub` runs it under the closed page policy (scrub_walk, scrub_closed_host), the open one (scrub_open_walk, scrub_open_host, scrub_open_rate) and the idle-timeout one (scrub_idle_walk with an idle time of 160 memory cycles, scrub_idle_host with 70). scrub_slow_walk and scrub_slow_host run the open policy on the slower set of `test_data` with `T_RFC1` of 902 tCK, CL 40 and CWL 38. No other timing set, and no other policy on the slower set, is run. scrub_bandwidth_read, scrub_bandwidth_mix and the stress seeds run scrub beside traffic but do not check its spacing. The idle-timeout tests hold the precharge to no latest time, because the register description gives none. From the commit timing of the interface specification, a new rate applies 8 to 30 memory cycles after its `COMMIT` write, a window longer than the 18 cycles between a scrub's take and its RD, so no test is sure to apply one to a scrub read that is already queued. |
@@ -279,14 +279,14 @@ built or a weakness that was found, with its reason.
 | Scheduler checker's bank-state rule tried on fixed streams | `dv/unit/sched/test_sched_check.py` trips `a_bank_state` of `lmb_sched_check` with a RD to a closed bank and, in the 14 cases of `test_sched_check_bank_state`, with an ACT to an open bank (same and other row), a RD and a WR to another row than the open one, a WR to a bank closed by PRE and by PREsb, a RD after an auto-precharging RD, a PRE to a closed bank (never opened, and closed by PREab), REFab, SRE, MRW and MPC with a bank of their rank open and a REFsb with a bank of its index open. Each breaking command is refused by the bench's DDR5 checker for its bank state alone, after a stream that the checker passes, and the assertion fires in its cycle and in no other. The rule of the scheduler document leaves out PDE and PREab, which DDR5 allows with a bank open, and `test_sched_check_legal[bank_scope]` checks that these, a REFsb beside an open bank of another index or of the other rank and rank commands beside an open bank of the other rank fire nothing. Each case is one fixed stream with one bank, and the rule is checked against the bank table that the bench drives on `bank_open_i` and `bank_row_i`, not one that the scheduler builds. |
 | Bank-state cases next to a bank change | No violation case of `test_sched_check_bank_state` opens or closes the bank in the cycle just before the breaking command, where the checker's bypass rules overlap the bank table. A trial by hand of an MRW one cycle after a RD fired both `a_bypass_rules` and `a_bank_state`. |
 | Checker refuses a PRE to a closed bank | `lmb_sched_check` holds a PRE to an open bank, as the scheduler document states, which is stricter than DDR5. The scheduler document does not say why. |
-| Crossing bounds checked before layout only | Every path between two clocks, Gray-pointer bits included, has a maximum delay of the shorter of the two periods with clock latency ignored, and no hold check (Physical design, Timing exceptions). `syn/sta.tcl` reports it per clock pair in `make synth`, `make pnr-sta` and the final timing of `make pnr`, and fails where the section cannot be formed. Before placement it is met in the whole design of 29b1ef0 (+601.9 ps), `lmb_queues` (+891.3 ps at WC), `lmb_cfg` (+1,075.8 ps at full size), `lmb_rdret_mem` (+955.3 ps) and `lmb_rdret_link` (+283.7 ps). No layout of a top with two clocks or with ports that cut a crossing has been timed against the bounds yet (the one layout of this version, `lmb_refresh`, has one clock), the clock latency of the launching registers is left out of the bound, and no report measures the skew between the bits of a Gray-coded pointer itself. |
+| Crossing bounds after layout in some tops only | Every path between two clocks, Gray-pointer bits included, has a maximum delay of the shorter of the two periods with clock latency ignored, and no hold check (Physical design, Timing exceptions). `syn/sta.tcl` reports it per clock pair in `make synth`, `make pnr-sta` and the final timing of `make pnr`, and fails where the section cannot be formed. After layout it is met in `lmb_cfg` (smallest slack +563.1 ps at WC, register to memory clock), `lmb_queues` (+781.8 ps, link to memory clock) and on the crossing ports of `lmb_admit` (+244.4 ps). `lmb_rdret_mem`, `lmb_link`, `lmb_wdata` and `lmb_rdret_link` have no layout timed against the bounds. Before placement the bound is met in `make pnr-sta` of `lmb_link` (+981.2 ps) and `lmb_wdata` (+1,108.9 ps) on the source copy of 2026-12-23 07:26:17 UTC, of `lmb_rdret_mem` (+955.3 ps) and `lmb_rdret_link` (+283.7 ps) at their layout sizes on the source copies of 2026-12-23 03:41:44 and 03:49:15 UTC (RTL of these tops as in this version), and in the whole design of 5362aba (+576.5 ps, `make synth`). The clock latency of the launching registers is left out of the bound, and no report measures the skew between the bits of a Gray-coded pointer itself. |
 | Crossings cut at unit ports bounded per unit | A crossing split between two units (FIFO storage in `lmb_queues` read by `lmb_admit` and `lmb_wdata`, the read-return FIFOs between the two parts of `lmb_rdret`, `link_up_o` into the register-clock synchronizer of `lmb_cfg`) is bounded in each unit as the bound less a 30 % port delay, on a virtual clock of the far side. The two halves together can exceed the bound, and only the timing of `lmb_top` checks the sum. |
 | Reset paths into other domains' reset synchronizers bounded | The paths from one domain's reset into another domain's `lmb_rst_sync` carry the same maximum delay, as recovery checks, which count only after layout. Before placement, unbuffered, they showed up to -9,101 ps in `lmb_cfg` (from `presetn_i`). |
 | Fast-corner arcs without a slow-corner match | OpenSTA warns (STA-1111) that the arcs of the XOR2, XNOR2 and HAxp5 cells in the fast-corner library have no match in the slow-corner library, which is of an older release. How the fast corner times these arcs has not been checked. |
 | Murphi models are cut down | The link model runs with traffic without end, so sequence numbers and credit counts wrap, and with one flit in flight per direction, one lost or corrupted flit and one reset it checks every invariant, assertion and liveness property. With two flits in flight it is checked with one reset, no lost or corrupted flit and no liveness, because with a fault it ran out of 4 GB and its liveness pass would need far more than 30 minutes (Link protocol model, Runs). Three flits in flight, more than one fault or reset, the two credit classes of the block and the count of the replay timer are left out, and the runs rest on reductions that the document gives. The hazard model leaves out IDs, errors, several blocks and the second sub-channel (Link protocol model and Hazard model of admission). |
 | Planted fault M009 waived | The reset value of free `lmb_queues_wrq` entries can be seen only across the queues and the scheduler, which masks invalid entries, so no test can see it, and an eqy proof on earlier sources did not finish. It is the only waiver. |
 | Admission proofs of the planted faults are long | The eqy proofs of M010, M012 and M013 are single ABC runs (233 to 306 CPU s each in the `make mutants-ci` of the `.ci/run` of commit 08bd5fd). Their limit is 30 minutes of CPU time per process, so a busy machine slows them but cannot stop them, with four hours of wall time as a backstop. |
-| Layout finished for ten units or parts, two of them failing hold | `make pnr`, one unit at a time, laid out `lmb_sched`, `lmb_timing` and `lmb_admit` at their layout sizes, the full-size `lmb_refresh`, the two parts of `lmb_pktdec`, `lmb_queues` (one sub-channel, 8 slots, two bank groups) and `lmb_rdret_mem`, each with every net routed, no DRC violation and positive slack at both corners. `lmb_refresh` is laid out on the sources of this version (source copy of 2026-12-23 04:29:27 UTC, 13,184 cells from synthesis), with +13.8 ps of setup at WC from `timing_ok_i` to `maint_o`, port to port, and +9.5 ps of hold at BC. The layouts of `lmb_sched`, `lmb_admit` and `lmb_phyif` are of sources before their last changes (kept rows and water marks, scrub hold, early RESET_n release). `lmb_sched` on this version has +360.8 ps of setup at WC and +7.0 ps of hold at BC before placement (`make pnr-sta`). No layout but that of `lmb_refresh` was timed against the crossing bounds, which matters for `lmb_queues` and `lmb_rdret_mem` (two clocks) and `lmb_link` and `lmb_admit` (ports that cut a crossing). Three of the clean layouts have little hold margin at BC: `lmb_pktdec_wr` +0.1 ps, `lmb_rdret_mem` +1.5 ps and `lmb_queues` +1.8 ps, all on the removal check of a reset, and `lmb_pktdec_wr` has +39.0 ps of setup at WC on the ring position of its aligner. `lmb_link` at full size (two layouts) has every net routed and no DRC violation, but 62 endpoints fail hold at BC, worst by 39.0 ps, all of them write data pins of four read buffer macros fed from one receive register, which the flow's last hold repair (after global routing) saw passing. `make hold-drift` found that no endpoint lost more than 44.2 ps from the global-route estimate to the extraction, and `syn/config.mk` now repairs its hold to 50 ps, which a trial through global routing predicts at +14.4 ps after routing; no third layout has run. `lmb_phyif` (three layouts) stands at its first: every net routed, no DRC violation, setup +182.2 ps at WC, but one hold path at BC failing by 3.8 ps into a write data pin of a backlog macro. Its third layout, with the hold margin of 50 ps, stopped in clock tree synthesis at the flow's limit on inserted hold buffers (4,463 buffers, worst hold +14.3 ps). These two are listed misses after two attempts each, with the best figures above. The first layout of `lmb_cfg` (source copy of 2026-12-23 03:54:13 UTC, 45,900 cells) passed clock tree synthesis and global routing and had not finished detailed routing when this version was submitted (2,293 violations at 80 % of the router's first optimization pass), so it has no figures. `lmb_rdret_link` has not been laid out (Physical design, Layout results). |
+| Layouts: five of this version, one failing hold | `make pnr`, one unit at a time, laid out on the sources of this version `lmb_refresh` at full size and `lmb_sched`, `lmb_admit`, `lmb_queues` and `lmb_cfg` at their layout sizes, with the crossing bounds (Physical design, Layout results). The detailed routes ran one at a time; the steps before them partly side by side. The first three end with every net routed, no DRC violation and positive slack at both corners: setup at WC +13.8, +92.8 and +57.0 ps, hold at BC +9.5, +6.9 and +2.6 ps. `lmb_cfg` (one sub-channel, 16 slots, eight initialization entries, source copy of 2026-12-23 03:54:13 UTC, its detailed routing stopped once and run again from the same global route) has every net routed, no DRC violation, setup met on its three clocks (+6.5 ps at WC on the APB read mux, port to port) and every crossing within its bound, but 11 reset pins of the settings register of its sequencer fail removal at BC by up to 3.2 ps (five of them at WC by up to 1.2 ps), all reached from `rst_mem_ni`. `make hold-drift` gives them +6.2 ps at worst on the estimates of global routing, where the flow last repairs hold, and each has more than 1,200 ps of setup slack, so a hold margin like that of `lmb_link` would cover them; no layout has tried it. `lmb_queues` (one sub-channel, 8 slots, two bank groups, 256-bit write data, source copy of 2026-12-23 06:46:01 UTC, its RTL unchanged since its earlier layout) was laid out again with the crossing bounds: clean at both corners (setup +366.0 ps at WC, hold +1.8 ps at BC on the removal check of a reset), the same slack within each clock as before. The layouts of `lmb_timing`, the two parts of `lmb_pktdec`, `lmb_rdret_mem`, `lmb_link` and `lmb_phyif` are of earlier sources and predate the crossing bounds. The RTL of all but `lmb_phyif` is that of this version, and `lmb_phyif` changed after its layout (RESET_n released before an MRW or MPC entry). Of these, `lmb_pktdec_wr` has +0.1 ps of hold at BC and `lmb_rdret_mem` +1.5 ps, both on the removal check of a reset, and `lmb_pktdec_wr` +39.0 ps of setup at WC on the ring position of its aligner. `lmb_link` at full size (two layouts) has every net routed and no DRC violation, but 62 endpoints fail hold at BC, worst by 39.0 ps, all of them write data pins of four read buffer macros fed from one receive register, which the flow's last hold repair (after global routing) saw passing. `make hold-drift` found that no endpoint lost more than 44.2 ps from the global-route estimate to the extraction, and `syn/config.mk` now repairs its hold to 50 ps, which a trial through global routing predicts at +14.4 ps after routing; no third layout has run. `lmb_phyif` (three layouts) stands at its first: every net routed, no DRC violation, setup +182.2 ps at WC, but one hold path at BC failing by 3.8 ps into a write data pin of a backlog macro. Its third layout, with the hold margin of 50 ps, stopped in clock tree synthesis at the flow's limit on inserted hold buffers (4,463 buffers, worst hold +14.3 ps). These two are listed misses after two attempts each, with the best figures above. `lmb_rdret_link` has not been laid out, and `lmb_wdata` has no finished layout (see its own line). |
 | Macro clock pins share clock-tree leaves | In the layout of `lmb_link` one leaf buffer of the clock tree drives up to four register-file clock pins, which leaves those macros about 127 ps late against the registers that feed them at BC. That skew is why their write data pins need hold buffers. Clustering the macro clock pins in pairs made hold worse in a trial, and it is not fixed. |
 | Register-file hold time has no fast-corner view | The platform register file gives a constant hold time of 50 ps at every slew and at both corners, so the fast-corner hold checks at the macro pins use the same value as the slow corner. |
 | Layout of lmb_wdata not done | The first `make pnr` of `lmb_wdata` at full size (source copy of 2026-12-22 04:41 UTC) had 971 endpoints failing setup after clock tree synthesis, all on paths from `cmd_i` through the bank arbitration of the early WR read, and the flow's repair left `wdat_ready_o` at -553.8 ps at WC. That path also carried 420 ps of clock insertion, because `syn/port_clock.tcl` gave its input a register's clock pin and its output the ideal edge. The script now gives both ends of a path from port to port the same pin, and lmb_wdata keeps `cmd_i` off its outputs and off the write data of its macros (Physical design, Layout). The second layout (source copy of 2026-12-22 06:21 UTC, hold margin 50 ps) passed clock tree synthesis with no setup violation and then stopped with an error in detailed routing after 5,043 s at a memory peak of 21.8 GB on six threads. Its log was not kept, so the cause is not known, and after two attempts the unit has no layout figures. A third run would use two threads to lower the router's memory. |
@@ -301,7 +301,7 @@ built or a weakness that was found, with its reason.
 | Read return layout node leaves out the link rate | `test_rdret_layout` runs every read return case but `link_throughput`, because one sub-channel cannot fill the link. The rdret nodes run explicit case lists, so a new case must be added to them to run. |
 | A new build folder starts with an empty compiler cache | Each `BUILD` folder holds its own ccache, so the first run on a new folder builds every model from scratch, like a clean clone. Two folders can share one cache by setting `CCACHE_DIR`, since ccache may be used by several runs at once. |
 | Reduced layouts miss full-size fan-out | At layout size a limit bit of `lmb_timing` drives 16 bank trackers instead of 64, so a reduced layout does not show every full-size path. |
-| Gate-level test and X check at reduced size only | Both checks ran only on the reduced lmb_top netlist of `make synth-gate` (874,075 cells from the source copy of 2026-12-22 00:52:45 UTC, which predates the backlog RAM and RESET_n release of `lmb_phyif`, the ECC events of `lmb_rdret` and `lmb_cfg`, the held-data crossing's reset rules and the write-data queue of `lmb_wdata`, with 8 slots, 16 read tags and 8 initialization entries, ports and address map unchanged), with `GATE_MEMORY_GB=16`. `make gls` passes `random_data` there in Icarus, which brings the block up and checks 500 random reads and writes of 32 to 256 bytes against the reference model in 7,307 ns simulated. The compile (`make gls-compile`) took 84 s and 89 CPU s at a peak of 10.6 GB, the run 2,151 s and 2,144 CPU s at 3.9 GB, within the 3,600 s of `GATE_TIMEOUT`, and the shorter `short_data` passes in 933 s. `make gls-selftest` passes, so with one response data bit tied in a copy of the netlist `make gls` fails on scoreboard errors. `make xcheck` passes there too (155 control output bits X before reset and all known after it, compile 81 s at 10.6 GB and run 175 s at 3.9 GB), and `make xcheck-selftest` passes. These runs compiled the platform's cell models. Neither check has run on the full-size netlist of `make synth` (1,562,745 cells, source copy of 2026-12-23 02:36:28 UTC, which predates the changes of lmb_cfg, lmb_refresh, lmb_sched and lmb_admit). With the platform's models Icarus would need about 19 GB to compile it. Icarus now compiles the cell models that `dv/gate/lmb_cell_models.py` rewrites (timing views dropped, combinational cells as UDPs, each cell compared with the platform's by `make gate-cells`), which cut the compile peak of five unit netlists to 38 to 47 % and the run peak to 33 to 39 % (`make gls-compile` with and without `GATE_CELLS=platform`, Physical design, Cost of the simulation). `lmb_wdata` is of the RTL of commit cd63dfa, which differs from this version in assertions only, `lmb_refresh` of the sources before its last two changes (the offer choice, and the retirement wake and exit pairing), and the other three of the sources before the read return split and the ECC count changes. From these shares the full netlist is predicted at 7.2 to 8.9 GB to compile and 2.3 to 2.7 GB to run, within `GATE_MEMORY_GB` (12 GB), and the reduced one at 4.0 to 5.0 GB and 1.3 to 1.5 GB. No lmb_top netlist has been compiled with the rewritten models yet, and none of the mended sources exists, so the gate-level test and X check of lmb_top still rest on the platform's models, and `make gls-selftest` and `make xcheck-selftest` have not run on this version. Their planted faults name `rsp_flit_o` of `lmb_rdret_packer` and `dram_reset_n_o` of `lmb_phyif_init`, which the RTL of this version still has. On the `lmb_refresh` netlist of the sources before its offer-choice change, five unit tests pass in Icarus with either form, each at the same simulated time. Verilator needs about 24 GB for even the reduced netlist, so `make gls` runs lmb_top in Icarus (`GLS_SIM`). Both targets take the netlist of `make synth` unless `NETLIST` names the reduced one. |
+| Gate-level test and X check at reduced size only | Both checks ran only on the reduced lmb_top netlist of `make synth-gate` (874,075 cells from the source copy of 2026-12-22 00:52:45 UTC, which predates the backlog RAM and RESET_n release of `lmb_phyif`, the ECC events of `lmb_rdret` and `lmb_cfg`, the held-data crossing's reset rules and the write-data queue of `lmb_wdata`, with 8 slots, 16 read tags and 8 initialization entries, ports and address map unchanged), with `GATE_MEMORY_GB=16`. `make gls` passes `random_data` there in Icarus, which brings the block up and checks 500 random reads and writes of 32 to 256 bytes against the reference model in 7,307 ns simulated. The compile (`make gls-compile`) took 84 s and 89 CPU s at a peak of 10.6 GB, the run 2,151 s and 2,144 CPU s at 3.9 GB, within the 3,600 s of `GATE_TIMEOUT`, and the shorter `short_data` passes in 933 s. `make gls-selftest` passes, so with one response data bit tied in a copy of the netlist `make gls` fails on scoreboard errors. `make xcheck` passes there too (155 control output bits X before reset and all known after it, compile 81 s at 10.6 GB and run 175 s at 3.9 GB), and `make xcheck-selftest` passes. These runs compiled the platform's cell models. Neither check has run on a full-size netlist of `make synth`, of which one of this version exists (1,641,168 cells, source copy of 2026-12-23 08:38:52 UTC). With the platform's models Icarus would need about 19 GB to compile it. Icarus now compiles the cell models that `dv/gate/lmb_cell_models.py` rewrites (timing views dropped, combinational cells as UDPs, each cell compared with the platform's by `make gate-cells`), which cut the compile peak of five unit netlists to 38 to 47 % and the run peak to 33 to 39 % (`make gls-compile` with and without `GATE_CELLS=platform`, Physical design, Cost of the simulation). `lmb_wdata` is of the RTL of commit cd63dfa, which differs from this version in assertions only, `lmb_refresh` of the sources before its last two changes (the offer choice, and the retirement wake and exit pairing), and the other three of the sources before the read return split and the ECC count changes. From these shares the full netlist is predicted at 7.2 to 8.9 GB to compile and 2.3 to 2.7 GB to run, within `GATE_MEMORY_GB` (12 GB), and the reduced one at 4.0 to 5.0 GB and 1.3 to 1.5 GB. No lmb_top netlist has been compiled with the rewritten models yet, and none of the mended sources exists, so the gate-level test and X check of lmb_top still rest on the platform's models, and `make gls-selftest` and `make xcheck-selftest` have not run on this version. Their planted faults name `rsp_flit_o` of `lmb_rdret_packer` and `dram_reset_n_o` of `lmb_phyif_init`, which the RTL of this version still has. On the `lmb_refresh` netlist of the sources before its offer-choice change, five unit tests pass in Icarus with either form, each at the same simulated time. Verilator needs about 24 GB for even the reduced netlist, so `make gls` runs lmb_top in Icarus (`GLS_SIM`). Both targets take the netlist of `make synth` unless `NETLIST` names the reduced one. |
 | Gate-level checks are functional only | Both simulators ignore the delays of the ASAP7 cell models, and an X reported by `make xcheck` must be traced to its flop, because a gate passes an X that its other inputs would mask. `make xcheck` samples the outputs from 16 memory cycles after reset, so a flop without reset that is loaded with known values before then is not found. In `make xcheck-selftest` the X on `dram_reset_n_o` lasted only three checked cycles. Icarus runs the rewritten cell models, which `make gate-cells` holds to the platform's on every input of 0, 1, x and z of a combinational cell and on 20,000 random steps of a sequential one. A cell turned into a UDP settles in fewer evaluation steps than its gates, which could change a capture only where a clock passes through a cell, and no clock does in the netlists of this version. |
 | Unused PHY write beats not checked for X at gate level | The top-level testbench reads only the enabled and unmasked beats of `phy_wr_data_o` and `phy_wr_mask_o`, because the DRAM model stores nothing else, so in the Icarus run of `make gls` an unknown bit in an unused or masked beat is not reported. An unknown bit in a beat that is used fails the test. |
 | Copy request number not proved against wrap | The request for the committed copy carries a 4-bit number, and the sequencer loads only the image that answers its latest request. That a stale image is at most a few requests old, far from a wrap of the number, is argued from the crossing and not proved, because the proof sees the sequencer alone with free image numbers. |
@@ -316,7 +316,7 @@ built or a weakness that was found, with its reason.
 | Auto-precharge across a timing-set swap | The block, and the device model of the testbench, let the ACT after an auto-precharge go once the sums T_RAS + T_RP after the ACT and T_RTP + T_RP or T_WR + T_RP after each column command have passed under the limits in force at the ACT. When a swap window closes in between, that can be earlier than an auto-precharge point taken under the limits in force at that point. The interface specification (Timing constraints) does not say which rule holds across a swap. |
 | Only an all-zero head word is fill | A head word of type 0 with any other bit set is not fill but a packet fault (`ERR_PKT_FAULT`), and the decoder discards its class's stream up to the next marked head, as the interface specification (Packets, Errors) states. A host that sends type 0 with stray bits as fill loses the rest of that flit's packets of the class. |
 | Device model after an awake rank leaves 2x mode | The DDR5 device model of the testbench lets the extra REFsb of an awake rank that leaves 2x mode pay debt, so at an index already at its pull-in limit it may flag a refresh that the interface specification (Refresh mode) allows. It accepts any MRW after SRX that changes the rank's refresh mode and leaves the check that a commit changed `REF_CTRL.MODE_2X` to the tests (`test_mend` sleep_through_1x checks the operand). Both were found by reading the model, not by a run. |
-| lmb_admit alone misses the memory clock at full size | `make synth SYNTH_TOPS=lmb_admit` at full size gives -107.4 ps at the slow corner on 256 endpoints from `u_tags/pend_o` to `u_slots/rwait_q`, both on the source copy of 2026-12-23 03:59:01 UTC, whose `lmb_admit` is that of this version (93,997 cells), and on a copy of the sources of 29b1ef0, before the scrub-hold change (93,969 cells), neither with the crossing bounds. In the whole-design `make synth` of 29b1ef0 the same paths have +60.0 ps, and the layout-size layout of lmb_admit, of sources before the scrub hold, has +19.6 ps (Physical design). The read-wait adder tree of a new slot is the deepest path of the memory clock. |
+| lmb_admit alone misses the memory clock at full size | `make synth SYNTH_TOPS=lmb_admit` at full size gives -107.4 ps at the slow corner on 256 endpoints from `u_tags/pend_o` to `u_slots/rwait_q`, both on the source copy of 2026-12-23 03:59:01 UTC, whose `lmb_admit` is that of this version (93,997 cells), and on a copy of the sources of 29b1ef0, before the scrub-hold change (93,969 cells), neither with the crossing bounds. In the whole-design `make synth` of 5362aba the same paths have +98.3 ps, and the layout of lmb_admit at its layout size (16 slots, source copy of 2026-12-23 06:45:59 UTC) has +57.0 ps (Physical design). The read-wait adder tree of a new slot is the deepest path of the memory clock. |
 | Two-core CI time not measured for this version | The `.ci/run` of commit 08bd5fd took 1,715 s with 10,991 CPU s in `make ci` on eight cores shared with layout steps at a load of 7 to 11, against 13,304 CPU s for the version before it at a load of 12 to 20. Were 10,991 CPU s the cost of a run alone, two cores would need about 5,500 s, below the 7,000 s that CI has there, but no run of this version was held to two cores. An earlier version with 5,316 CPU s took 2,667 s on two cores. |
 | One burst chain at a time | A pick that issues beside a running chain does not start a chain of its own, and when a maintenance offer is granted and the chain may use only the offer's slot, no column issues in that cycle. The cover property `c_column_waits_for_offer` of the issue stage marks that cycle. The scheduler unit test `test_column_waits_for_offer` reaches it (10 hits in the coverage of `make ci`) with T_PPD raised to 10, and checks that the waiting read's bursts all issue in order. |
 | Water marks at the reduced gate-level size | At the 8 slots of `make synth-gate` a water mark above 8 acts as 8, so both reset values act as 8. The marks then meet, so a drain starts with all 8 slots held, runs for at least 16 memory cycles and ends at 7 slots or fewer, and the next drain starts no sooner than 16 cycles later. `dv/unit/sched/test_sched_marks.py` checks the drain at the 8-slot defines against this rule, and `test_reduced_marks` (`make regress` only) runs the starvation rounds of `test_mend_sched` on the reduced lmb_top with marks 11 and 16 and with the reset marks. Only `test_reduced_marks` and the `random_data` of `make gate-rtl` run on the reduced lmb_top. |
