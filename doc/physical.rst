@@ -499,9 +499,9 @@ pclk_i     clk_mem_i  1818  1637.9   1735.7   2052      0          0
 ========== ========== ===== ======== ======== ========= ========== ==========
 
 Against the copy of 2026-12-23 02:36:28 UTC (commit 29b1ef0), before the
-mends of ``lmb_cfg``, ``lmb_refresh``, ``lmb_sched`` and ``lmb_admit``, the
-design grew by 78,423 cells, 78,870 of them in ``lmb_sched``, where the kept
-rows and the stretched drain add a fresh bit and its compares per bank. The
+mends of ``lmb_cfg``, ``lmb_refresh``, ``lmb_sched`` and ``lmb_admit``, the design grew by 78,423 cells, 78,870 of them in ``lmb_sched``, whose mends
+(kept rows and the water-mark rules) are the only change of that block. We
+have not broken the growth down further. The
 memory clock gained 38.3 ps on the same path in ``lmb_admit``, and the
 smallest crossing slack fell from +601.9 to +576.5 ps.
 
