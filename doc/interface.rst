@@ -773,11 +773,15 @@ other latencies a timing set raises them as the DRAM's rules give for that
 pair. The block keeps to the values as programmed and does not derive them
 from ``LAT``.
 
-An auto-precharge takes effect at the earliest tCK at which a PRE to that
-bank would have been legal, that is ``T_RAS`` after its ACT and ``T_RTP`` or
-``T_WR`` after every RD or WR to the bank, and ``T_RP`` runs from there. An
-ACT or a column command needs its bank closed or open as in DDR5, and REFab
-needs every bank of the rank closed for ``T_RP``.
+An auto-precharge takes effect at the earliest tCK at which a PRE to that bank
+would have been legal, that is ``T_RAS`` after its ACT and ``T_RTP`` or
+``T_WR`` after every RD or WR to the bank, and ``T_RP`` runs from there. The
+ACT that follows an auto-precharge waits for ``T_RAS`` + ``T_RP`` after the
+bank's ACT and ``T_RTP`` + ``T_RP`` or ``T_WR`` + ``T_RP`` after each RD or WR
+to the bank, each under the limits in force at that ACT, so after a swap
+window has closed the new set alone times it. An ACT or a column command needs
+its bank closed or open as in DDR5, and REFab needs every bank of the rank
+closed for ``T_RP``.
 
 REFab, SRE, MRW and MPC wait ``T_RFCSB`` after any REFsb of their rank,
 because they act on the banks that are still refreshing. The block keeps the

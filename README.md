@@ -313,7 +313,6 @@ built or a weakness that was found, with its reason.
 | Scrub-rate test has no margin on its strictest check | `test_mend_sched` scrub_rate_raised requires 12 scrub RDs where only `SCRUB_RATE` 755 can hold, and its seed gives exactly 12, so a change of scrub timing can fail it without a fault in the rate hold. A RD picked just before the rate step and issued after it under the old rate is caught by the RTL assertion `a_issue_at_rate`, not by the port check, because the step is known at the ports only to within 24 memory cycles. |
 | Kept row behind a read with no timeout | A newly opened row is kept for its waiting row hit until a column command has used it (Command scheduler, Kept rows). A hit that column commands of a higher class pass over for a long time keeps the other class's misses to its bank waiting that long. With the request timeout of every class in use the wait is bounded, but a read with no timeout can hold them without bound. No test reaches it. |
 | Reduced-size starvation test in make regress only | `test_mend_sched` meeting_marks runs the one-bank rounds with T_RCD 80 above T_RAS 71 and water marks 8 and 8 under each page policy on seeds 1 to 3 at full size. `test_reduced_marks` runs the same rounds on the 8-slot lmb_top of `make synth-gate` under each policy, with marks 11 and 16 (seeds 1 to 3) and with the reset marks 8 and 24 (seeds 4 to 6). Its model took 373 CPU s to build with an empty compiler cache, so it runs in `make regress` only and `make ci` does not run it. Every mark pair of a top-level starvation test acts as 8 and 8. Marks that leave a gap, crossing marks and a high mark of 0 have no top-level starvation test at either size. The rounds end at the last response, and a write completes at admission, so writes still in their slots then are not followed to the bus. The idle-timeout case uses 32 memory cycles, above T_RCD; an idle time below T_RCD is tried only in the scheduler unit tests. |
-| Auto-precharge across a timing-set swap | The block, and the device model of the testbench, let the ACT after an auto-precharge go once the sums T_RAS + T_RP after the ACT and T_RTP + T_RP or T_WR + T_RP after each column command have passed under the limits in force at the ACT. When a swap window closes in between, that can be earlier than an auto-precharge point taken under the limits in force at that point. The interface specification (Timing constraints) does not say which rule holds across a swap. |
 | Only an all-zero head word is fill | A head word of type 0 with any other bit set is not fill but a packet fault (`ERR_PKT_FAULT`), and the decoder discards its class's stream up to the next marked head, as the interface specification (Packets, Errors) states. A host that sends type 0 with stray bits as fill loses the rest of that flit's packets of the class. |
 | Device model after an awake rank leaves 2x mode | The DDR5 device model of the testbench lets the extra REFsb of an awake rank that leaves 2x mode pay debt, so at an index already at its pull-in limit it may flag a refresh that the interface specification (Refresh mode) allows. It accepts any MRW after SRX that changes the rank's refresh mode and leaves the check that a commit changed `REF_CTRL.MODE_2X` to the tests (`test_mend` sleep_through_1x checks the operand). Both were found by reading the model, not by a run. |
 | lmb_admit alone misses the memory clock at full size | `make synth SYNTH_TOPS=lmb_admit` at full size gives -107.4 ps at the slow corner on 256 endpoints from `u_tags/pend_o` to `u_slots/rwait_q`, both on the source copy of 2026-12-23 03:59:01 UTC, whose `lmb_admit` is that of this version (93,997 cells), and on a copy of the sources of 29b1ef0, before the scrub-hold change (93,969 cells), neither with the crossing bounds. In the whole-design `make synth` of 5362aba the same paths have +98.3 ps, and the layout of lmb_admit at its layout size (16 slots, source copy of 2026-12-23 06:45:59 UTC) has +57.0 ps (Physical design). The read-wait adder tree of a new slot is the deepest path of the memory clock. |
