@@ -879,12 +879,29 @@ mode on its own while the other rank keeps serving:
 #. It gets REFab, in the old mode, until the debt of every index is at most
    0 (REFsb for single indexes where a REFab would pass the pull-in limit).
 #. When it leaves 2x mode and some index has had an odd number of refreshes
-   in 2x mode since the last mode write, it gets extra refreshes, which pay
-   no debt, until every index has an even number: a REFab while all four
-   indexes are odd, a REFsb of an odd index while only some are.
-#. It gets the MRW of the new mode. The debt of every index restarts at 0,
-   and the rank's next due point is one interval of the new mode after the
-   first tCK of the memory cycle that holds the MRW.
+   in 2x mode since the last mode write, it gets extra refreshes until every
+   index has an even number: a REFab while all four indexes are odd, a REFsb
+   of an odd index while only some are. An extra REFab pays one of every
+   index when some index owes a refresh and no index is at the pull-in limit,
+   and an extra REFsb pays its own index when that index owes one. Otherwise
+   an extra refresh pays no debt.
+#. It gets the MRW of the new mode. The rank's next due point is one
+   interval of the new mode after the first tCK of the memory cycle that
+   holds the MRW. A debt of at most 0 restarts at 0.
+
+A rank that leaves 2x mode goes back to step 2 for no due point that passes
+after step 2 has ended. The extra refreshes pay what they can, as above, and a
+debt still owed at the MRW is carried into 1x mode, halved and rounded up, as
+for a rank that wakes from self-refresh (see `Self-refresh`_). The extra
+refreshes and the MRW then follow one another, each waiting ``T_RFC`` at most
+once, so the change ends for every interval longer than ``T_RFC``.
+
+A rank that enters 2x mode has no extra refreshes. A due point that passes
+before its MRW sends it back to step 2, so the MRW comes once the last REFab
+of step 2, the ``T_RFC`` after it and about ten memory cycles of offer and
+issue fall between two due points. That holds for every 1x interval longer
+than ``T_RFC`` by about 40 tCK, and with the reset timing set for every
+``REF_TREFI`` whose 2x interval is longer than ``T_RFC2``.
 
 From the commit until every awake rank of the sub-channel has had its MRW,
 ``T_RFC`` is the larger of ``T_RFC1`` and ``T_RFC2``. The commit completes

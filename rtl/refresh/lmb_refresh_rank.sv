@@ -66,6 +66,7 @@ module lmb_refresh_rank
   logic [ZQ_WAIT_W-1:0] zq_wait_q;
   logic zq_open_q;
   logic [WAKE_WAIT_W-1:0] wake_wait_q;
+  logic mode_paid_q, leaving_paid;
 
   // Reasons to act
   logic same_bank, mode_wrong, zq_due, zq_latch_due, refresh_room;
@@ -91,6 +92,9 @@ module lmb_refresh_rank
   assign must_index = index_in_turn((index_over_i != '0) ? index_over_i : index_must_i, turn_q);
   assign want_index = index_in_turn(index_want_i, turn_q);
   assign odd_index = index_in_turn(parity_i, turn_q);
+
+  // Leaving 2x mode, the debt has been paid down once in this change
+  assign leaving_paid = mode_q && (mode_paid_q || !levels_i.want);
 
   // Extra refreshes that pair the 2x counts before the mode write that leaves 2x mode
   offer_t pair_offer;
@@ -126,14 +130,20 @@ module lmb_refresh_rank
         // all four with a REFab when all are odd.
         offer_now.valid = 1'b1;
         if (any_open_i) offer_now.cmd = CMD_PREAB;
-        else if (levels_i.want && !levels_i.may) begin
+        else if (levels_i.want && !leaving_paid && !levels_i.may) begin
           offer_now.cmd  = CMD_REFSB;
           offer_now.ba   = want_index;
           offer_now.pays = 1'b1;
-        end else if (levels_i.want) begin
+        end else if (levels_i.want && !leaving_paid) begin
           offer_now.cmd  = CMD_REFAB;
           offer_now.pays = 1'b1;
-        end else offer_now = pair_offer;
+        end else begin
+          // A paying REFab would flip every 2x count again, so a due point that passes
+          // after the debt was paid is paid by the extra refreshes or carried over the MRW
+          offer_now = pair_offer;
+          if (pair_offer.cmd == CMD_REFAB) offer_now.pays = levels_i.want && levels_i.may;
+          if (pair_offer.cmd == CMD_REFSB) offer_now.pays = index_want_i[odd_index];
+        end
       end
       RANK_ZQ_START, RANK_ZQ_LATCH: begin
         offer_now.valid = 1'b1;
@@ -291,8 +301,10 @@ module lmb_refresh_rank
       zq_wait_q   <= '0;
       zq_open_q   <= 1'b0;
       wake_wait_q <= '0;
+      mode_paid_q <= 1'b0;
     end else begin
       state_q <= state_d;
+      mode_paid_q <= (state_q == RANK_MODE) && (state_d == RANK_MODE) && leaving_paid;
       offer_q <= offer_d;
       index_q <= index_d;
       slept_q <= asleep_o;
