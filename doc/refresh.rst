@@ -114,7 +114,8 @@ scheduler decides. Debt is paid at the same point. The command itself is on
    * - ``RANK_MODE``
      - Rank held. PREab, REFab while debt is owed (REFsb for a single index
        when ``may`` is low), extra refreshes when leaving 2x mode with an
-       odd 2x count in some index, then the MRW of MR4
+       odd 2x count in some index, then the MRW of MR4. Leaving 2x mode the
+       debt is paid only once (see below)
    * - ``RANK_ZQ_START``, ``RANK_ZQ_LATCH``
      - Rank held. PREab, then MPC with opcode 0x05 or 0x04
    * - ``RANK_PD_ENTER``, ``RANK_POWER_DOWN``
@@ -218,20 +219,29 @@ them, and the debt adder and the level compares stay off the path from the
 offer through the scheduler and back. No cycle is added, and the levels
 still show a payment in the cycle after its grant.
 
-A granted MRW of the refresh mode switches the rank's interval and reloads
-its due-point counter with one interval of the new mode. Debts of at most 0
-restart at 0. A positive debt, which only a rank leaving self-refresh can
-carry into a mode write, counts twice in 2x mode and half, rounded up, in 1x
-mode. One parity bit per index counts the refreshes in 2x mode since the last
-mode write, extra ones included. Leaving 2x mode, a REFab is added while all
-four bits are set and a REFsb for the next odd index in turn while only some
-are, until every bit is clear. The number of extra refreshes is not limited
-to one, because a due point can fall between an extra refresh and the MRW,
-and the paying REFab it brings flips the bits again. A rank that slept
-through the change gets the same extra refreshes in ``RANK_EXIT_MODE``,
-after its SRX and before its MRW. Its debt is carried into the new mode
-rather than paid, so there the extra refreshes do not wait out a due point
-and no paying refresh comes between them.
+A granted MRW of the refresh mode switches the rank's interval and reloads its
+due-point counter with one interval of the new mode. Debts of at most 0
+restart at 0. A positive debt counts twice in 2x mode and half, rounded up, in
+1x mode. One parity bit per index counts the refreshes in 2x mode since the
+last mode write, extra ones included. Leaving 2x mode, a REFab is added while
+all four bits are set and a REFsb for the next odd index in turn while only
+some are, until every bit is clear. A rank that slept through the change gets
+the same extra refreshes in ``RANK_EXIT_MODE``, after its SRX and before its
+MRW. Its debt is carried into the new mode rather than paid, so there the
+extra refreshes do not wait out a due point and no paying refresh comes
+between them.
+
+An awake rank leaving 2x mode pays its debt once, until ``want`` is low, and
+``mode_paid_q`` then keeps it from paying again in that change. Every REFab
+flips all four parity bits, so a paying REFab after each due point would make
+the count odd again, and with an interval near twice ``T_RFC`` each round of a
+paying and an extra REFab would end just after the next due point, for ever. A
+due point that passes after the debt was paid is instead paid by an extra
+refresh still to come (a REFab while ``want`` and ``may`` hold, a REFsb while
+its index owes), and what is left at the MRW is carried. The extra refreshes
+and the MRW therefore wait ``T_RFC`` at most once each. A rank entering 2x
+mode has no extra refreshes and still pays every due point before its MRW,
+because a debt carried into 2x mode doubles.
 
 ZQ calibration counts ticks of 1,024 memory cycles per rank from its last
 ZQCal Start. After a Start the rank waits ``t_zqcal`` rounded up to memory

@@ -94,7 +94,7 @@ module lmb_refresh_rank
   assign odd_index = index_in_turn(parity_i, turn_q);
 
   // Leaving 2x mode, the debt has been paid down once in this change
-  assign leaving_paid = mode_q && (mode_paid_q || !levels_i.want);
+  assign leaving_paid = mode_q && !ref_2x_i && (mode_paid_q || !levels_i.want);
 
   // Extra refreshes that pair the 2x counts before the mode write that leaves 2x mode
   offer_t pair_offer;
@@ -379,6 +379,8 @@ module lmb_refresh_rank
               rst_ni)
   `LMB_COVER(c_return_to_service, state_q == RANK_EXIT_REFRESH && took_refab, clk_i, rst_ni)
   `LMB_COVER(c_mode_change, state_q == RANK_MODE && took_mrw, clk_i, rst_ni)
+  `LMB_COVER(c_mode_carried, state_q == RANK_MODE && took_mrw && mode_q && levels_i.want, clk_i,
+             rst_ni)
   `LMB_COVER(c_exit_pairing, state_q == RANK_EXIT_MODE && (took_refab || took_refsb), clk_i, rst_ni)
   `LMB_COVER(c_wake_retired, state_q == RANK_ASLEEP && state_d == RANK_EXIT && retired_i, clk_i,
              rst_ni)
