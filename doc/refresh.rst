@@ -343,9 +343,10 @@ are in ``dv/tests/cases/refresh_seeds.json``.
        REFab pull-in on idle ranks
    * - ``mode_change_all_bank``, ``mode_change_same_bank``
      - ``MODE_2X`` toggled six times under traffic: every rank gets the MRW
-       of MR4 with the new OP[4] with every debt at most 0, an even 2x count
-       per index at the MRW that leaves 2x mode, the new interval from the
-       MRW, ``rank_stat.ref_2x`` following
+       of MR4 with the new OP[4], with every debt at most 0 unless the rank
+       leaves 2x mode after its debt was paid down once, an even 2x count per
+       index at the MRW that leaves 2x mode, the new interval from the MRW,
+       ``rank_stat.ref_2x`` following
    * - ``setup_after_reset``
      - ``setup_i`` with traffic off: MRW to every rank, SRE to the retired
        one, ``setup_done``, then, with the other ranks busy and the retired
@@ -399,6 +400,20 @@ are in ``dv/tests/cases/refresh_seeds.json``.
        back to back at T_RFC1 until the debt is 1, a due point passed with the
        debt above 2, and the new limit from then on. The refresh model holds
        the debt to the same limits as ``RefreshDebtBelowLimit``
+   * - ``leave_2x_all_bank``, ``leave_2x_same_bank``
+     - Busy ranks in 2x mode with the reset timing set, ``REF_TREFI``
+       2,608 to 2,636, ``POSTPONE`` 1 to 4 and ``PULLIN`` 0 to 4, drawn anew
+       for each of four rounds with traffic stopped between them, then
+       ``MODE_2X`` cleared and set again. Every rank gets its MRW within a
+       bound from the commit to the debt paid down, which counts the REFab
+       of step 2 against the due points, and a bound from then on to the
+       MRW, which allows the extra refreshes and the MRW one limit each. A
+       debt at the MRW that leaves 2x mode is carried over halved. With
+       same-bank refresh the 2x counts are mixed at the commit
+   * - ``leave_2x_shorter``, ``leave_2x_near_rfc``
+     - The same with all-bank refresh for ``REF_TREFI`` 2,540 to 2,590, and
+       for 1,370 to 1,400 (a 2x interval 35 to 50 tCK longer than
+       ``T_RFC1``) with ``POSTPONE`` 1 or 2
    * - ``refresh_in_self_refresh_flagged``
      - A REFab on ``cmd_i`` to a rank in self-refresh, expected to stop the
        simulation on ``RefreshNoneInSelfRefresh``

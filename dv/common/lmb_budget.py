@@ -39,6 +39,7 @@ BOUNDS_US = [
     ("test_queues_select.*", 10),
     ("test_rdret.*", 50),
     ("test_rdret_ecc_limit.*", 60),
+    ("test_refresh.leave_2x*", 110),
     ("test_refresh.*", 50),
     ("test_sched.*", 120),
     ("test_maint_delay.*", 60),

@@ -17,7 +17,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 import lmb_layout as L
-from ddr5_timing import MPC_ZQCAL_LATCH, MPC_ZQCAL_START, Ddr5TimingChecker
+from ddr5_timing import MPC_ZQCAL_LATCH, MPC_ZQCAL_START, RESET_LIMITS, Ddr5TimingChecker
 from lmb_runner import ROOT, run_sim
 
 NUM_SC, NUM_RANKS, NUM_BG, NUM_BA, SLOTS = 2, 2, 8, 4, 2
@@ -31,6 +31,8 @@ LIMITS = {"T_RFC1": 60, "T_RFC2": 40, "T_RFCSB": 24, "T_RRD_SB": 8, "T_XS": 70, 
           "T_RAS": 20, "T_RC": 34, "T_RCD": 10, "T_FAW": 16, "T_RRD_S": 4, "T_RRD_L": 6,
           "T_MRD": 12, "T_XP": 10, "T_CPDED": 6}
 POWER = {"T_PD": 14, "T_ZQCAL": 90, "T_ZQLAT": 20}
+# Reset timing set, where T_RFC1 takes half of a 2x interval of about 1,300 tCK
+RESET_TIMING = dict(RESET_LIMITS)
 OK_FIELDS = {"PREAB": "pre_ab", "REFAB": "ref_ab", "SRE": "sre", "SRX": "srx", "PDE": "pde",
              "PDX": "pdx", "MRW": "mrw", "MPC": "mpc"}
 MR4_2X = 1 << 4
@@ -104,7 +106,8 @@ class RefreshModel:
 class StandIn:
     """Scheduler stand-in and checks for both sub-channels."""
 
-    def __init__(self, dut, seed, t_refi, postpone, pullin, mode_2x=False, same_bank=False):
+    def __init__(self, dut, seed, t_refi, postpone, pullin, mode_2x=False, same_bank=False,
+                 limits=None):
         self.dut = dut
         self.rng = random.Random(seed)
         self.settings = dict(t_refi=t_refi, postpone=postpone, pullin=pullin, mode_2x=mode_2x,
@@ -122,7 +125,7 @@ class StandIn:
         self.pde_after_read = []  # tCK from the latest RD of the rank to each PDE
         self.pde_after_write = []
         self.model = RefreshModel(t_refi, postpone, pullin)
-        self.checker = Ddr5TimingChecker(LIMITS, {"MODE_2X": int(mode_2x),
+        self.checker = Ddr5TimingChecker(limits or LIMITS, {"MODE_2X": int(mode_2x),
                                                   "SAME_BANK": int(mode_2x and same_bank),
                                                   "POSTPONE": postpone, "PULLIN": pullin,
                                                   "REF_TREFI": t_refi}, power=POWER)
@@ -155,6 +158,8 @@ class StandIn:
         # the new POSTPONE + 1 meanwhile
         self.postpone_held = {}
         self.peak_over = {}
+        # tCK at which the debt of a rank changing mode was first at most 0 at every index
+        self.paid_down = {}
 
     # Settings
     def cfg(self):
@@ -209,6 +214,9 @@ class StandIn:
             self.powered_down = set()
         else:
             self.model.disable()
+            # The DRAM is initialized again, so the 2x counts restart
+            self.parity = {key: [0] * NUM_BA for key in self.parity}
+            self.paid_down = {}
 
     # Per cycle, at the falling edge
     async def _run(self):
@@ -367,7 +375,9 @@ class StandIn:
             if self.traffic:
                 debts = self.model.debts(sc, rank, tck + 3)
                 exiting = key in self.exiting
-                assert exiting or max(debts) <= 0, \
+                # Leaving 2x mode, a due point after the debt was paid down is carried over
+                carried = self.rank_mode[key] == 1 and mode == 0 and key in self.paid_down
+                assert exiting or carried or max(debts) <= 0, \
                     f"sc{sc} rank{rank}: mode written with debt {debts}"
                 # Pairing of the 2x counts, also for a rank that slept through the change
                 if self.rank_mode[key] and not self.setup:
@@ -376,6 +386,7 @@ class StandIn:
                 self.model.new_mode(sc, rank, cycle, mode)
             self.rank_mode[key] = mode
             self.parity[key] = [0] * NUM_BA
+            self.paid_down.pop(key, None)
         elif name in ("REFAB", "REFSB"):
             assert key not in self.asleep, f"{name} to a rank in self-refresh"
             indexes = range(NUM_BA) if name == "REFAB" else [cmd["ba"]]
@@ -387,11 +398,17 @@ class StandIn:
             if exit_refresh and name == "REFAB" and not changing:
                 self.exiting.discard(key)
             debts = self.model.debts(sc, rank, tck)
-            # With the debt paid, a refresh out of 2x mode for indexes whose 2x counts are all
-            # odd is an extra one. Anything else pays, such as an early refresh of an idle rank
-            # that was under way when the change came.
+            # Out of 2x mode, a REFab pays while some index owes and none is at the pull-in
+            # limit, and a REFsb while its own index owes. Otherwise a refresh for indexes
+            # whose 2x counts are all odd is an extra one that pays nothing. Anything else
+            # pays, such as an early refresh of an idle rank that was under way when the
+            # change came.
+            if name == "REFAB":
+                settles = max(debts) >= 1 and min(debts) > -self.settings["pullin"]
+            else:
+                settles = debts[cmd["ba"]] >= 1
             odd = [self.parity[key][ba] for ba in indexes]
-            extra = changing and self.rank_mode[key] and max(debts) <= 0 and all(odd)
+            extra = changing and self.rank_mode[key] and not settles and all(odd)
             if self.rank_mode[key]:
                 for ba in indexes:
                     self.parity[key][ba] ^= 1
@@ -401,6 +418,8 @@ class StandIn:
                 floor = -self.settings["pullin"]
                 debts = self.model.debts(sc, rank, tck)
                 assert min(debts) >= floor, f"sc{sc} rank{rank}: {name} at debts {debts}, below {floor}"
+            if changing and not exit_refresh and max(debts) <= 0:
+                self.paid_down.setdefault(key, tck)
 
     def _traffic(self, sc, offer, chosen):
         """An ACT or PRE of the stand-in in a free slot, to a bank that is not held."""
@@ -452,6 +471,12 @@ class StandIn:
         for sc in range(NUM_SC):
             for rank in range(NUM_RANKS):
                 debts = self.model.debts(sc, rank, tck)
+                awake = (sc, rank) not in self.asleep and (sc, rank) not in self.exiting
+                changing = self.rank_mode[(sc, rank)] != int(self.settings["mode_2x"])
+                if not (self.traffic and changing and awake):
+                    self.paid_down.pop((sc, rank), None)
+                elif max(debts) <= 0:
+                    self.paid_down.setdefault((sc, rank), tck)
                 for ba, debt in enumerate(debts):
                     key = (sc, rank, ba)
                     held = max(self.postpone_held.get(key, postpone), postpone)
@@ -1109,6 +1134,151 @@ async def postpone_lowered(dut):
     assert max(bench.peak_over.values()) <= 0, bench.peak_over
 
 
+# Memory cycles that the test allows for the offer and issue of one command
+ISSUE_CYCLES = 8
+
+
+def change_bounds(bench, debt, leaving):
+    """Bounds in tCK of a mode change of a rank that owes debt at the commit: from the commit
+    to the debt paid down to at most 0, and from then on to the MRW. The REFab that pay the
+    debt down come T_RFC plus the issue apart and pay one each, while a due point adds one
+    every interval. Before the first of them a refresh may be under way and the banks are
+    closed. After the debt is paid down, a refresh under way and one due point that passed
+    before the rank began its change can cost a REFab each. Leaving 2x mode, the extra
+    refreshes (one REFab, or REFsb T_RRD_SB apart and T_RFCSB before the MRW) and the MRW
+    follow, each waiting its limit once. Entering 2x mode, a due point before the MRW sends
+    the rank back to paying, which can cost one more interval."""
+    lim = bench.checker.limits
+    rfc = max(lim["T_RFC1"], lim["T_RFC2"])
+    issue = 4 * ISSUE_CYCLES
+    interval = bench.settings["t_refi"] // 2 if leaving else bench.settings["t_refi"]
+    assert interval > rfc + issue, f"interval {interval} tCK too short to pay the debt down"
+    close = lim["T_RAS"] + lim["T_RP"]
+    count = -(-(max(debt, 0) + 1) * interval // (interval - rfc - issue))
+    paid = rfc + close + issue + count * (rfc + issue)
+    after = close + 2 * (rfc + issue)
+    if leaving:
+        after += rfc + 3 * lim["T_RRD_SB"] + lim["T_RFCSB"] + 4 * issue
+    else:
+        after += interval + 2 * (rfc + issue)
+    return paid, after
+
+
+async def change_mode(bench, mode_2x, what):
+    """Commit a refresh mode and wait for the MRW of every rank within the bounds of
+    change_bounds. Returns per rank the debt at the commit, the cycles to the MRW and the
+    debt carried over it."""
+    want = int(mode_2x)
+    leaving = not mode_2x
+    commit = 4 * bench.cycle
+    bounds = {key: change_bounds(bench, max(bench.model.debts(*key, commit)), leaving)
+              for key in bench.rank_mode}
+    owed = {key: max(bench.model.debts(*key, commit)) for key in bench.rank_mode}
+    bench.settings["mode_2x"] = mode_2x
+    bench.checker.mode_changing = True
+    bench.apply()
+    pending = set(bench.rank_mode)
+    done = {}
+    while pending:
+        await bench.run(1)
+        tck = 4 * bench.cycle
+        for key in sorted(pending):
+            paid, after = bounds[key]
+            if bench.rank_mode[key] == want:
+                pending.discard(key)
+                carried = max(-paid_ba for paid_ba in bench.model.paid[key])
+                done[key] = (owed[key], bench.cycle - commit // 4, carried)
+            elif key not in bench.paid_down:
+                assert tck <= commit + paid, \
+                    f"{what}: sc{key[0]} rank{key[1]} owing {owed[key]} at the commit still " \
+                    f"owes {bench.model.debts(*key, tck)} {tck - commit} tCK later, bound {paid}"
+            else:
+                assert tck <= bench.paid_down[key] + after, \
+                    f"{what}: sc{key[0]} rank{key[1]} without MRW {tck - bench.paid_down[key]} " \
+                    f"tCK after its debt was paid down, bound {after}"
+    bench.checker.mode_changing = False
+    bench.checker.refresh["MODE_2X"] = want
+    bench.checker.refresh["SAME_BANK"] = int(mode_2x and bench.settings["same_bank"])
+    return done
+
+
+async def new_refresh_settings(bench, t_refi, postpone, pullin):
+    """Traffic stopped and started again with other refresh settings."""
+    bench.enable(False)
+    await bench.run(bench.rng.randrange(3, 20))
+    bench.settings.update(t_refi=t_refi, postpone=postpone, pullin=pullin)
+    bench.model.t_refi, bench.model.postpone, bench.model.pullin = t_refi, postpone, pullin
+    bench.checker.refresh.update(REF_TREFI=t_refi, POSTPONE=postpone, PULLIN=pullin)
+    bench.postpone_held.clear()
+    bench.apply()
+    await bench.run(2)
+    bench.enable(True)
+
+
+async def leave_2x(dut, seed, t_refi, postpone, pullin, same_bank, rounds):
+    """Rounds of busy ranks in 2x mode with the reset timing set, a change to 1x mode and
+    back, each round with REF_TREFI, POSTPONE and PULLIN drawn from the ranges given. Every
+    rank gets its MRW within the bounds of change_bounds, and the refresh model and the DDR5
+    checker follow every command."""
+    rng = random.Random(seed)
+
+    def draw():
+        return rng.randrange(*t_refi), rng.randrange(*postpone), rng.randrange(*pullin)
+
+    settings = draw()
+    bench = await start(dut, seed, t_refi=settings[0], postpone=settings[1], pullin=settings[2],
+                        mode_2x=True, same_bank=same_bank, limits=RESET_TIMING)
+    bench.act_rate = 0.5
+    for step in range(rounds):
+        if step:
+            settings = draw()
+            await new_refresh_settings(bench, *settings)
+        interval = settings[0] // 2
+        await bench.run(rng.randrange(4 * interval, 8 * interval) // 4)
+        odd = {key: sum(bench.parity[key]) for key in sorted(bench.parity)}
+        left = await change_mode(bench, False, f"round {step} to 1x")
+        dut._log.info("REF_TREFI %d POSTPONE %d PULLIN %d, odd 2x counts %s, to 1x (debt at "
+                      "the commit, cycles, debt carried) %s", *settings, list(odd.values()),
+                      [left[key] for key in sorted(left)])
+        await bench.run(rng.randrange(settings[0], 3 * settings[0]) // 4)
+        entered = await change_mode(bench, True, f"round {step} to 2x")
+        dut._log.info("to 2x %s", [entered[key] for key in sorted(entered)])
+    await bench.run(settings[0] // 4)
+    # One MRW per rank in the rank setup, then two per rank and round
+    assert bench.issued.get("MRW", 0) == (1 + 2 * rounds) * NUM_SC * NUM_RANKS
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def leave_2x_all_bank(dut):
+    """REF_TREFI 2,608 to 2,636, where a 2x interval takes two T_RFC1 and a little more."""
+    await leave_2x(dut, SEEDS["leave_2x"], t_refi=(2608, 2637), postpone=(1, 5), pullin=(0, 5),
+                   same_bank=False, rounds=4)
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def leave_2x_same_bank(dut):
+    """The same with same-bank refresh, so that the 2x counts are mixed at the commit."""
+    await leave_2x(dut, SEEDS["leave_2x"] + 1, t_refi=(2608, 2637), postpone=(1, 5),
+                   pullin=(0, 5), same_bank=True, rounds=4)
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def leave_2x_shorter(dut):
+    """REF_TREFI 2,540 to 2,590, a 2x interval a little shorter than two T_RFC1 and the
+    issue of the refreshes and the MRW."""
+    await leave_2x(dut, SEEDS["leave_2x"] + 2, t_refi=(2540, 2591), postpone=(1, 5),
+                   pullin=(0, 5), same_bank=False, rounds=4)
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def leave_2x_near_rfc(dut):
+    """REF_TREFI 1,370 to 1,400, a 2x interval 35 to 50 tCK longer than T_RFC1. POSTPONE
+    stays at 1 or 2, because the REFab that pay the debt down gain little more than one in 20
+    on the due points and would take most of the run with a larger debt."""
+    await leave_2x(dut, SEEDS["leave_2x"] + 3, t_refi=(1370, 1401), postpone=(1, 3),
+                   pullin=(0, 5), same_bank=False, rounds=3)
+
+
 @cocotb.test(timeout_time=1, timeout_unit="ms")
 async def refresh_in_self_refresh_flagged(dut):
     """A REFab on cmd_i to a rank in self-refresh trips the refresh assertion."""
@@ -1135,6 +1305,8 @@ GROUPS = {
     "asleep": ["sleep_through_rate_change_all_bank", "sleep_through_rate_change_same_bank",
                "retire_sleeping_rank"],
     "limits": ["postpone_lowered"],
+    "leave_2x": ["leave_2x_all_bank", "leave_2x_same_bank"],
+    "leave_2x_rates": ["leave_2x_shorter", "leave_2x_near_rfc"],
 }
 
 
