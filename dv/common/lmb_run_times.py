@@ -10,7 +10,8 @@ test and of the planted-fault runs."""
 # of scrub_walk, scrub_correct, scrub_uncorrectable and scrub_pending_write to their rows
 # (3.05). The row of test_latency_range is the median of its first seeds in a run of that
 # file alone on eight cores, and the row of scrub_rate_raised comes from a run of its file with
-# two workers on eight shared cores.
+# two workers on eight shared cores. The row of test_mend_refresh is the longest of its make
+# test seeds in a run of that file with two workers, without coverage.
 SECONDS = [
     ("dv/top/test_scrub.py::test_scrub[scrub_pending_write-41]", 253),
     ("dv/unit/timing/test_timing.py::test_timing", 176),
@@ -102,6 +103,7 @@ SECONDS = [
     ("dv/top/test_ecc.py", 8),
     ("dv/top/test_order.py", 8),
     ("dv/top/test_top_link.py", 7),
+    ("dv/top/test_mend_refresh.py", 7),
     ("dv/unit/queues/test_queues_order.py", 5),
 ]
 # A node in no row: a testbench run is assumed to be short, a plain Python test shorter

@@ -62,6 +62,15 @@ SIM_US = {
         "second_datapath_reset": 27.7,
         "sleep_through_1x": 10.0,
     },
+    "test_mend_refresh": {
+        "leave_2x_same_bank": 13.7,
+        "leave_2x_same_bank_loaded": 13.6,
+        "leave_2x_loaded": 13.0,
+        "leave_2x_slow": 12.7,
+        "leave_2x_short": 12.2,
+        "leave_2x_all_bank": 12.2,
+        "enter_2x": 10.5,
+    },
     "test_mend_sched": {
         "scrub_rate_raised": 72.7,
         "postpone_lowered": 16.3,

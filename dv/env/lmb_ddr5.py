@@ -22,6 +22,10 @@ NEVER = -(1 << 40)
 REF_MODE_MR = 4
 REF_MODE_BIT = 4
 
+# tCK either side of a due point in which the device model cannot tell whether the block has
+# counted it yet
+DUE_WINDOW = 16
+
 # a pair further apart than this meets every limit, so older swaps can be dropped
 SWAP_HORIZON = 1 << 14
 
@@ -96,11 +100,21 @@ def decode_first(ca):
 
 
 def carried_debt(debt, mode_2x):
-    """Debt that a rank waking from self-refresh keeps across the MRW of a new refresh mode:
-    none if it was paid up, else doubled into 2x mode and halved, rounded up, into 1x mode."""
+    """Debt that a rank keeps across the MRW of a new refresh mode when it wakes from
+    self-refresh or leaves 2x mode: none if it was paid up, else doubled into 2x mode and
+    halved, rounded up, into 1x mode."""
     if debt <= 0:
         return 0
     return debt * 2 if mode_2x else (debt + 1) // 2
+
+
+def extra_pays(debts, pullin, name, bank=None):
+    """Whether an extra refresh of an awake rank leaving 2x mode pays, given the debt of every
+    bank index at its tCK: a REFab when some index owes and none is at the pull-in limit, a
+    REFsb when its own index owes."""
+    if name == REFAB:
+        return max(debts) > 0 and min(debts) > -pullin
+    return debts[bank] > 0
 
 
 class Violation(Exception):
@@ -120,7 +134,7 @@ class Wake:
         # if the MRW leaving 2x mode follows, and the exit refresh otherwise
         self.open_refab = False
         # An MRW right after such a REFab is that of an awake rank if no REFab follows it,
-        # and then it must have met the paid-up check of an awake rank
+        # and then it must have met the check of an awake rank
         self.after_open = False
         self.awake_debt_ok = True
 
@@ -210,7 +224,7 @@ class Ddr5SubChannel:
     """Two ranks of one sub-channel: command decode, bank state, timing and data."""
 
     def __init__(self, sc, timing, cl=36, cwl=34, ref_trefi=8580, ref_mode_2x=False, postpone=4,
-                 pullin=4, pattern_seed=1, refresh_tolerance=None, log=None):
+                 pullin=4, pattern_seed=1, refresh_tolerance=None, due_window=None, log=None):
         self.sc = sc
         self.timing = dict(timing)
         self.cl = cl
@@ -221,6 +235,7 @@ class Ddr5SubChannel:
         self.pullin = pullin
         self.pattern_seed = pattern_seed
         self.tolerance = refresh_tolerance if refresh_tolerance is not None else timing["T_MRD"] + 256
+        self.due_window = due_window if due_window is not None else min(self.tolerance, DUE_WINDOW)
         self.log = log
         self.violations = []
         self.commands = []
@@ -251,8 +266,10 @@ class Ddr5SubChannel:
         # refresh mode that a commit in progress moves the ranks to, or None
         self.mode_change_to = None
         self.last_refab_extra = False
-        # whether the last REFab or REFsb paid debt
+        # whether the last REFab or REFsb paid debt, and whether it was an extra refresh of an
+        # awake rank leaving 2x mode
         self.refresh_paid = True
+        self.refresh_extra = False
 
     @property
     def timing(self):
@@ -443,6 +460,21 @@ class Ddr5SubChannel:
         state = self.ranks[rank]
         return self.due_points(rank, tck) - state.skipped - min(state.refreshes)
 
+    def index_debts(self, rank, tck):
+        state = self.ranks[rank]
+        due = self.due_points(rank, tck) - state.skipped
+        return [due - count for count in state.refreshes]
+
+    def leaving_extra(self, state, name, bank, wake_step):
+        """Whether a refresh is one of the extra refreshes that even the 2x counts of an awake
+        rank before the MRW that leaves 2x mode."""
+        if wake_step or self.refresh_start is None or not state.mode_2x or self.mode_change_to is not False:
+            return False
+        odd = [index for index, count in enumerate(state.refreshes_2x) if count % 2]
+        if name == REFAB:
+            return len(odd) == len(state.refreshes_2x)
+        return bank in odd and len(odd) < len(state.refreshes_2x)
+
     def update_deadline(self):
         if self.refresh_start is None:
             self.refresh_deadline = None
@@ -595,12 +627,11 @@ class Ddr5SubChannel:
                 self.need(tck, state.last_refsb[bank_index], t["T_RFCSB"], f"REFab r{rank} after REFsb")
             state.last_refab = tck
             state.refab_mode_2x = state.mode_2x
-            # Leaving 2x mode, a REFab with the debt paid and every bank index odd is the extra
-            # refresh that evens the count, and it pays no debt.
-            debt = self.refresh_debt(rank, tck)
-            self.last_refab_extra = (state.mode_2x and self.mode_change_to is False
-                                     and all(count % 2 for count in state.refreshes_2x)
-                                     and debt is not None and debt <= 0)
+            # Leaving 2x mode, a REFab with every bank index odd is the extra refresh that
+            # evens the count, and it pays only what is owed
+            self.refresh_extra = self.leaving_extra(state, REFAB, None, wake_step)
+            self.last_refab_extra = self.refresh_extra and not extra_pays(self.index_debts(rank, tck),
+                                                                          self.pullin, REFAB)
             if state.mode_2x:
                 state.refreshes_2x = [count + 1 for count in state.refreshes_2x]
             self.refresh_paid = not (wake_step or self.last_refab_extra)
@@ -625,9 +656,11 @@ class Ddr5SubChannel:
             self.need(tck, state.last_refsb[bank], t["T_RFCSB"], f"REFsb r{rank} ba{bank} tRFCSB")
             state.last_refsb[bank] = tck
             state.last_refsb_any = tck
+            self.refresh_extra = self.leaving_extra(state, REFSB, bank, wake_step)
+            unpaid = self.refresh_extra and not extra_pays(self.index_debts(rank, tck), self.pullin, REFSB, bank)
             state.refreshes_2x[bank] += 1
             state.last_refsb_index = bank
-            self.refresh_paid = not wake_step
+            self.refresh_paid = not (wake_step or unpaid)
             if not self.refresh_paid:
                 return
             state.refreshes[bank] += 1
@@ -761,13 +794,14 @@ class Ddr5SubChannel:
                 target.auto_pre_at = None
 
     def refresh_mode_write(self, rank, mode_2x, tck):
-        """A change of the refresh rate: the debt of the old rate must be paid, a rank leaving
-        2x mode must have had an even number of 2x refreshes per bank index since the last
-        mode write, and the new interval counts from the memory cycle of the write."""
+        """A change of the refresh rate: an awake rank entering 2x mode must have paid the
+        debt of the old rate, a rank leaving 2x mode must have had an even number of 2x
+        refreshes per bank index since the last mode write and carries its debt, and the new
+        interval counts from the memory cycle of the write."""
         state = self.ranks[rank]
         if mode_2x == state.mode_2x:
             return
-        if not self.traffic_seen:
+        if self.setup_write(rank):
             # the mode written in setup holds from the start of the refresh count
             state.mode_2x = mode_2x
             return
@@ -781,18 +815,27 @@ class Ddr5SubChannel:
             self.violation(f"tCK {tck}: r{rank} left 2x refresh mode after an odd number of 2x "
                            f"refreshes of bank index {odd} since the last mode write")
         debt = self.refresh_debt(rank, tck)
-        if debt is not None and debt > 1 and state.power_state != "self-refresh" and not waking:
+        leaving = state.mode_2x and not waking and state.power_state != "self-refresh"
+        if debt is not None and debt > 1 and state.power_state != "self-refresh" and not waking and not leaving:
             self.violation(f"tCK {tck}: refresh mode of r{rank} changed with {debt} refreshes owed")
         if waking:
-            state.waking.awake_debt_ok = debt is None or debt <= 1
+            state.waking.awake_debt_ok = debt is None or debt <= 1 or state.mode_2x
+        # An awake rank carries the smaller debt of the due window, because this model's
+        # later checks allow one refresh of slack on the early side only
+        carried = self.refresh_debt(rank, tck - self.due_window) if leaving else debt
         state.mode_2x = mode_2x
         if self.refresh_start is not None:
             # the block's next due point is one new interval after the write's memory cycle
             state.ref_origin = tck // 4 * 4
             state.refreshes = [0] * 4
-            state.skipped = -carried_debt(debt, mode_2x) if waking and debt is not None else 0
+            state.skipped = -carried_debt(carried, mode_2x) if (waking or leaving) and carried is not None else 0
             state.grid_slack = 1
             self.update_deadline()
+
+    def setup_write(self, rank):
+        """Whether a mode write is the setup step's. A commit can change the mode before any ACT
+        or refresh, so a second write to a rank after the DRAM left reset is a change."""
+        return not self.traffic_seen and rank not in self.mode_written
 
     def counting_from_start(self):
         """No rank has restarted its refresh count since initialization."""
@@ -910,7 +953,10 @@ class MaintSubChannel(Ddr5SubChannel):
 
     On top of the base checks it keeps the refresh debt of every rank and bank index at
     every tCK against the postponement and pull-in limits, with each rank's due points
-    shifted by its stagger offset and none owed while the rank is in self-refresh. It
+    shifted by its stagger offset and none owed while the rank is in self-refresh. Where an
+    extra refresh or the MRW of a rank leaving 2x mode falls within the due window of a due
+    point, it keeps each way of counting that point, and the later refreshes of the rank drop
+    the ways that they break. It
     checks the minimum power-down time, PDE with data still due, SRE before tRP, ZQ
     calibration and latch, and logs every read and write burst with its raw beats."""
 
@@ -932,6 +978,9 @@ class MaintSubChannel(Ddr5SubChannel):
         super().reset_all()
         self.skipped = [0, 0]
         self.paid = [[0] * 4, [0] * 4]
+        # further ways of counting the paid refreshes of a rank, for a due point in the due
+        # window of an extra refresh or a mode write
+        self.paid_others = [[], []]
         self.max_debt = [0, 0]
         self.asleep_at = [None, None]
         self.debt_failed = [False, False]
@@ -962,9 +1011,22 @@ class MaintSubChannel(Ddr5SubChannel):
     def due(self, rank, tck):
         return self.grid(rank, tck) - self.skipped[rank]
 
-    def debts(self, rank, tck):
+    def debts(self, rank, tck, paid=None):
         due = self.due(rank, tck)
-        return [due - self.paid[rank][index] for index in range(4)]
+        return [due - count for count in (paid or self.paid[rank])]
+
+    def paid_choices(self, rank):
+        return [self.paid[rank]] + self.paid_others[rank]
+
+    def keep_choices(self, rank, choices):
+        """The first choice becomes the rank's count, the others are kept beside it."""
+        unique = list(dict.fromkeys(tuple(paid) for paid in choices))
+        self.paid[rank] = list(unique[0])
+        self.paid_others[rank] = [list(paid) for paid in unique[1:]]
+
+    def window_choices(self, rank, tck, paid, outcome):
+        """outcome(debts) for the debts at tck and at either end of the due window."""
+        return [outcome(self.debts(rank, at, paid)) for at in (tck, tck - self.due_window, tck + self.due_window)]
 
     def sleeping(self, rank):
         return rank in self.exempt_ranks or self.ranks[rank].power_state == "self-refresh"
@@ -980,6 +1042,13 @@ class MaintSubChannel(Ddr5SubChannel):
             if self.sleeping(rank) or self.debt_failed[rank]:
                 continue
             self.max_debt[rank] = max(self.max_debt[rank], max(self.debts(rank, tck)))
+            choices = self.paid_choices(rank)
+            kept = [paid for paid in choices
+                    if max(self.debts(rank, tck - self.tolerance, paid)) <= self.postpone + 1]
+            if kept:
+                if len(kept) < len(choices):
+                    self.keep_choices(rank, kept)
+                continue
             worst = max(self.debts(rank, tck - self.tolerance))
             if worst > self.postpone + 1:
                 index = self.debts(rank, tck - self.tolerance).index(worst)
@@ -994,6 +1063,13 @@ class MaintSubChannel(Ddr5SubChannel):
     def check_paid(self, rank, indices, tck):
         if self.refresh_start is None:
             return
+        choices = self.paid_choices(rank)
+        kept = [paid for paid in choices
+                if min(self.debts(rank, tck + self.tolerance, paid)[index] for index in indices) >= -self.pullin]
+        if kept:
+            if len(kept) < len(choices):
+                self.keep_choices(rank, kept)
+            return
         debts = self.debts(rank, tck + self.tolerance)
         for index in indices:
             if debts[index] < -self.pullin:
@@ -1001,27 +1077,45 @@ class MaintSubChannel(Ddr5SubChannel):
                                f"{self.pullin} (debt {debts[index]})")
 
     def refresh_mode_write(self, rank, mode_2x, tck):
-        """Every bank index of an awake rank must be paid up at a change of the refresh mode,
-        and the debt then restarts at 0 with the first due point one new interval after the
-        write's memory cycle. A rank waking from self-refresh carries its debt instead."""
-        changing = mode_2x != self.ranks[rank].mode_2x and self.traffic_seen
+        """Every bank index of an awake rank entering 2x mode must be paid up, and its debt
+        then restarts at 0 with the first due point one new interval after the write's memory
+        cycle. A rank waking from self-refresh or leaving 2x mode carries its debt instead."""
+        changing = mode_2x != self.ranks[rank].mode_2x and not self.setup_write(rank)
         waking = self.ranks[rank].waking is not None
+        leaving = self.ranks[rank].mode_2x and not waking
+        counting = self.refresh_start is not None
         # A due point up to the write's own tCK is carried in full, and only the paid-up check
         # of an awake rank allows the tolerance
-        debts = [0] * 4
-        if self.refresh_start is not None:
-            debts = self.debts(rank, tck if waking else tck - self.tolerance)
-        if changing and self.refresh_start is not None and not self.sleeping(rank) and not waking:
-            if max(debts) > 0:
-                self.violation(f"tCK {tck}: refresh mode of r{rank} changed with bank index debts {debts}")
-        awake_debts = self.debts(rank, tck - self.tolerance) if self.refresh_start is not None else [0]
+        if changing and counting and not self.sleeping(rank) and not waking and not leaving:
+            owing = [self.debts(rank, tck - self.tolerance, paid) for paid in self.paid_choices(rank)]
+            if all(max(debts) > 0 for debts in owing):
+                self.violation(f"tCK {tck}: refresh mode of r{rank} changed with bank index debts {owing[0]}")
+        awake_debts = self.debts(rank, tck - self.tolerance) if counting else [0]
+        choices = [[0] * 4]
+        if counting and waking:
+            choices = [[-carried_debt(debt, mode_2x) for debt in self.debts(rank, tck, paid)]
+                       for paid in self.paid_choices(rank)]
+        elif counting and leaving:
+            choices = [[-carried_debt(debt, mode_2x) for debt in debts] for paid in self.paid_choices(rank)
+                       for debts in self.window_choices(rank, tck, paid, list)]
         super().refresh_mode_write(rank, mode_2x, tck)
         if changing and waking:
-            self.ranks[rank].waking.awake_debt_ok = max(awake_debts) <= 0
-        if changing and self.refresh_start is not None:
+            self.ranks[rank].waking.awake_debt_ok = leaving or max(awake_debts) <= 0
+        if changing and counting:
             self.mode_origin[rank] = tck // 4 * 4
             self.skipped[rank] = 0
-            self.paid[rank] = [-carried_debt(debt, mode_2x) if waking else 0 for debt in debts]
+            self.keep_choices(rank, choices)
+
+    def pay_extra(self, rank, name, indices, tck):
+        """An extra refresh of an awake rank leaving 2x mode pays what is owed at its tCK, by
+        the per-index debts of this model rather than the base count."""
+        bank = indices[0]
+        choices = []
+        for paid in self.paid_choices(rank):
+            for pays in self.window_choices(rank, tck, paid, lambda debts: extra_pays(debts, self.pullin, name, bank)):
+                choices.append([count + (pays and index in indices) for index, count in enumerate(paid)])
+        self.keep_choices(rank, choices)
+        self.check_paid(rank, indices, tck)
 
     def enter_sleep(self, rank, tck):
         self.asleep_at[rank] = tck
@@ -1033,7 +1127,7 @@ class MaintSubChannel(Ddr5SubChannel):
             return
         self.skipped[rank] += self.grid(rank, tck) - self.grid(rank, entered)
         if self.self_refresh_debt == "clear":
-            self.paid[rank] = [self.due(rank, tck)] * 4
+            self.keep_choices(rank, [[self.due(rank, tck)] * 4])
 
     # Commands
 
@@ -1074,15 +1168,16 @@ class MaintSubChannel(Ddr5SubChannel):
 
         super().execute(name, rank, first, second, tck)
 
-        if name in (REFAB, REFSB) and before == "active" and not self.refresh_paid:
-            # the exit refresh and the extra refreshes of a mode change pay no debt
+        indices = range(4) if name == REFAB else [_bits(first, 6, 2)]
+        if name in (REFAB, REFSB) and before == "active" and self.refresh_extra:
+            self.pay_extra(rank, name, indices, tck)
+        elif name in (REFAB, REFSB) and before == "active" and not self.refresh_paid:
+            # the exit refresh and the extra refreshes after SRX pay no debt
             pass
-        elif name == REFAB and before == "active":
-            self.paid[rank] = [count + 1 for count in self.paid[rank]]
-            self.check_paid(rank, range(4), tck)
-        elif name == REFSB and before == "active":
-            self.paid[rank][_bits(first, 6, 2)] += 1
-            self.check_paid(rank, [_bits(first, 6, 2)], tck)
+        elif name in (REFAB, REFSB) and before == "active":
+            self.keep_choices(rank, [[count + (index in indices) for index, count in enumerate(paid)]
+                                     for paid in self.paid_choices(rank)])
+            self.check_paid(rank, indices, tck)
         elif name in (SRE, PDE) and before == "active":
             self.power_log.append((tck, rank, name))
             if name == SRE:

@@ -276,3 +276,28 @@ def test_extra_refresh_when_leaving_2x_pays_nothing():
     # without the commit in progress the second REFab is a pull-in past the limit of 0
     device = run(sequence, timing, ref_trefi=800, pullin=0)
     assert any("pulled in" in text for text in device.violations), device.violations
+
+
+def test_awake_rank_leaving_2x_carries_its_debt():
+    timing = timing_with(T_RFC1=100, T_RFC2=60)
+    # the extra REFab at 520 finds the debt paid and pays nothing, and the due point at 800
+    # is owed at the write, so the rank owes one 1x refresh after it
+    sequence = [mode_write(0, 0, True), (440, 0, REFAB, {}), (520, 0, REFAB, {}), mode_write(900, 0, False)]
+    device = Ddr5SubChannel(0, timing, refresh_tolerance=0, ref_trefi=800, pullin=0)
+    device.set_dram_reset(1, 0)
+    device.mode_change_to = False
+    for tck, rank, name, fields in sequence:
+        words = encode_command(name, **fields)
+        device.execute(name, rank, words[0], words[1] if len(words) > 1 else 0, tck)
+    assert device.violations == [], device.violations
+    assert device.refresh_debt(0, 904) == 1
+    assert device.refresh_debt(0, 900 + 800) == 2
+
+
+def test_second_mode_write_before_traffic_is_a_change():
+    # the setup write of the 1x mode, then a commit of the 2x mode before any ACT or refresh:
+    # the second write restarts the due points from its memory cycle
+    device = run([mode_write(100, 0, False), mode_write(1002, 0, True)], ref_trefi=800)
+    assert device.violations == [], device.violations
+    assert device.ranks[0].mode_2x
+    assert device.refresh_debt(0, 1000 + 399) == 0 and device.refresh_debt(0, 1000 + 400) == 1

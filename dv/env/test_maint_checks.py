@@ -20,7 +20,9 @@ def run(sequence, cycles=None, timing=None, **options):
     """sequence is a list of (tck, rank, name, fields); the debt is checked every cycle."""
     options.setdefault("refresh_tolerance", 0)
     options.setdefault("ref_offsets", (0, 0))
+    change_to = options.pop("mode_change_to", None)
     device = MaintSubChannel(0, timing or TIMING, **options)
+    device.mode_change_to = change_to
     device.set_dram_reset(1, 0)
     by_cycle = {}
     for tck, rank, name, fields in sequence:
@@ -370,18 +372,95 @@ def test_ecc_ledger_read_forwarded_from_write_back():
     assert ledger.host_counts() == ([3, 4], [0, 0])
 
 
-def test_mode_change_needs_every_index_paid():
-    # 2x from the start, rank 0 pays indices 0 to 2 only, then changes to 1x
+def test_entering_2x_needs_every_index_paid():
+    two_x = {"address": 4, "operand": 0x10}
+    owing = [(8, 0, REFAB, {}), (2000, 0, MRW, two_x)]
+    device = run(owing, ref_trefi=800, postpone=4)
+    assert any("bank index debts [1, 1, 1, 1]" in v for v in device.violations), device.violations
+    paid = [(8, 0, REFAB, {}), (810, 0, REFAB, {}), (1000, 0, MRW, two_x)]
+    device = run(paid, ref_trefi=800, postpone=4)
+    assert device.violations == [], device.violations
+    assert device.debts(0, 1000 + 399) == [0] * 4 and device.debts(0, 1000 + 400) == [1] * 4
+
+
+def test_leaving_2x_carries_an_index_debt():
+    # 2x from the start, index 3 owes one at the write and the others are pulled in by one
     one_x = {"address": 4, "operand": 0}
     sequence = [(100 * (index + 1), 0, REFSB, {"bank": index}) for index in range(3)]
-    device = run(sequence + [(600, 0, "MRW", one_x)], cycles=200, ref_trefi=800, ref_mode_2x=True,
-                 postpone=4)
-    assert any("bank index debts [0, 0, 0, 1]" in v for v in device.violations), device.violations
-    # with every index paid the debt restarts at 0 one 1x interval after the write
-    sequence.append((560, 0, REFSB, {"bank": 3}))
-    sequence.append((640, 0, REFAB, {}))
-    device = run(sorted(sequence) + [(800, 0, "MRW", one_x)], cycles=260, ref_trefi=800, ref_mode_2x=True,
-                 postpone=4, pullin=4)
-    assert [v for v in device.violations if "debt" in v] == [], device.violations
-    assert device.debts(0, 800 + 799) == [0] * 4
-    assert device.debts(0, 800 + 800) == [1] * 4
+    sequence += [(440 + 40 * index, 0, REFSB, {"bank": index}) for index in range(3)]
+    device = run(sequence + [(600, 0, MRW, one_x)], cycles=200, ref_trefi=800, ref_mode_2x=True,
+                 postpone=4, mode_change_to=False)
+    assert device.violations == [], device.violations
+    assert device.debts(0, 700) == [0, 0, 0, 1]
+    assert device.debts(0, 600 + 800) == [1, 1, 1, 2]
+
+
+def test_leaving_2x_carries_half_the_debt():
+    # two REFab pay the first 2x due point, the second due point is owed at the write and
+    # carried as one 1x refresh, and a third 2x due point would be carried as one as well
+    base = [(8, 0, REFAB, {}), (440, 0, REFAB, {})]
+    for write, carried in ((900, 1), (1300, 1), (1700, 2)):
+        device = run(base + [(write, 0, MRW, LEAVE_2X)], ref_trefi=800, ref_mode_2x=True, postpone=4,
+                     mode_change_to=False)
+        assert device.violations == [], device.violations
+        assert device.debts(0, write + 4) == [carried] * 4
+    # With POSTPONE 1 the carried one leaves room for one more due point, and the next one
+    # breaks the limit unless a refresh comes between
+    late = [violation for violation in run(base + [(900, 0, MRW, LEAVE_2X)], cycles=700, ref_trefi=800,
+                                           ref_mode_2x=True, postpone=1, mode_change_to=False).violations
+            if "r0" in violation]
+    assert any("refresh debt 3" in violation for violation in late), late
+    paying = base + [(900, 0, MRW, LEAVE_2X), (1720, 0, REFAB, {})]
+    late = [violation for violation in run(paying, cycles=700, ref_trefi=800, ref_mode_2x=True, postpone=1,
+                                           mode_change_to=False).violations if "r0" in violation]
+    assert late == [], late
+
+
+def test_extra_refab_pays_what_is_owed():
+    # At the extra REFab every index is odd, index 0 is at the pull-in limit of 1 and the
+    # others owe one, so it pays nothing; one that paid would pull index 0 in too far
+    sequence = [(410, 0, REFAB, {}), (480, 0, REFSB, {"bank": 0}), (810, 0, REFSB, {"bank": 0}),
+                (850, 0, REFAB, {}), (920, 0, MRW, LEAVE_2X)]
+    device = run(sequence, ref_trefi=800, ref_mode_2x=True, pullin=1, mode_change_to=False)
+    assert device.violations == [], device.violations
+    assert device.debts(0, 924) == [0, 1, 1, 1]
+    # with every index owing two it pays one of each, and the one left is carried
+    sequence = [(410, 0, REFAB, {}), (1210, 0, REFAB, {}), (1290, 0, MRW, LEAVE_2X)]
+    device = run(sequence, ref_trefi=800, ref_mode_2x=True, pullin=1, mode_change_to=False)
+    assert device.violations == [], device.violations
+    assert device.debts(0, 1294) == [1] * 4
+
+
+def test_extra_refsb_pays_its_own_index_when_owed():
+    # The REFsb of index 1 at 530 evens its count with nothing owed and pays nothing, those of
+    # indexes 2 and 3 come after a due point and pay one each
+    sequence = [(410, 0, REFAB, {}), (480, 0, REFSB, {"bank": 0}), (530, 0, REFSB, {"bank": 1}),
+                (810, 0, REFSB, {"bank": 2}), (850, 0, REFSB, {"bank": 3}), (900, 0, MRW, LEAVE_2X)]
+    device = run(sequence, ref_trefi=800, ref_mode_2x=True, pullin=1, mode_change_to=False)
+    assert device.violations == [], device.violations
+    assert device.debts(0, 904) == [0, 1, 0, 0]
+    # outside a change of mode every REFsb pays
+    device = run(sequence[:3], cycles=140, ref_trefi=800, ref_mode_2x=True, pullin=1)
+    assert device.debts(0, 540) == [-1, -1, 0, 0]
+
+
+def test_due_window_keeps_both_carries():
+    # The write at 804 falls 4 tCK after a 2x due point, inside a due window of 16, so a
+    # carry of 0 and of 1 are both kept until the later refreshes tell them apart
+    base = [(410, 0, REFAB, {}), (480, 0, REFAB, {}), (804, 0, MRW, LEAVE_2X)]
+
+    def rank_0(sequence, window, cycles=700, **limits):
+        device = run(sequence, cycles=cycles, ref_trefi=800, ref_mode_2x=True, mode_change_to=False,
+                     due_window=window, **limits)
+        return [violation for violation in device.violations if "r0" in violation]
+
+    # no refresh for two 1x intervals: only a carry of 0 keeps the debt within POSTPONE 1 + 1
+    assert rank_0(base, 16, postpone=1) == []
+    assert any("refresh debt 3" in violation for violation in rank_0(base, 0, postpone=1))
+    # one REFab right after the write: only a carry of 1 keeps it within PULLIN 0
+    assert rank_0(base + [(840, 0, REFAB, {})], 16, cycles=260, pullin=0) == []
+    late = rank_0(base + [(840, 0, REFAB, {}), (960, 0, REFAB, {})], 16, cycles=260, pullin=0)
+    assert any("pulled in past the limit 0" in violation for violation in late), late
+    # Both together break both carries
+    both = rank_0(base + [(840, 0, REFAB, {})], 16, cycles=900, postpone=1, pullin=0)
+    assert any("refresh debt" in violation for violation in both), both

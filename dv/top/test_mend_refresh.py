@@ -1,0 +1,350 @@
+"""Changes of the refresh mode under traffic, with 2x refresh intervals close to T_RFC."""
+
+import random
+
+import cocotb
+import pytest
+from cocotb.triggers import ClockCycles
+
+from lmb_ddr5 import ACT, MRW, REF_MODE_MR, REFAB, REFSB
+from lmb_link_host import Request
+from lmb_tb import REG_REF_CTRL, REG_STATUS, STATUS_COMMIT_BUSY, MaintTestbench, Settings, TestFailure, bits
+from lmb_top_common import run_top, seeds
+from maint_common import INIT_TABLE, rank_unit, ref_ctrl, scrub_registers
+
+SEED_FILE = "mend_refresh_seeds.txt"
+# seeds of each test that make test runs, the first of its line in the seed file
+CI_SEEDS = 6
+
+GROUP_REFRESH = 1 << 1
+TCK_PER_MEM = 4
+RANKS = [(sc, rank) for sc in range(2) for rank in range(2)]
+
+# Memory cycles of offer and issue per refresh or MRW (interface specification, Refresh mode),
+# and from the last MRW to the answer seen in STATUS, a few register cycles of crossing and
+# one poll of two register cycles and a read
+ISSUE = 10
+ANSWER = 300
+# memory cycles without a due point that an idle commit leaves for the COMMIT write
+IDLE_AHEAD = 60
+# most REFab of step 2 that a case may need before the specification's promise is out of reach
+STEP_TWO_MOST = 40
+
+
+def cycles_of(tck):
+    return -(-tck // TCK_PER_MEM)
+
+
+class Traffic:
+    """Random reads and writes kept outstanding on some ranks until stopped."""
+
+    def __init__(self, tb, rng, ranks, outstanding=40, write_share=0.5):
+        self.tb, self.rng, self.ranks = tb, rng, list(ranks)
+        self.outstanding, self.write_share = outstanding, write_share
+        self.running = True
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        tb, host = self.tb, self.tb.host
+        while self.running:
+            if len(host.outstanding()) < self.outstanding:
+                reads, writes = [], []
+                for _ in range(6):
+                    sc, rank = self.rng.choice(self.ranks)
+                    size = self.rng.choice((32, 64, 128))
+                    unit = rank_unit(self.rng, sc, rank, size)
+                    if self.rng.random() < self.write_share:
+                        if not host.blocked(2, unit // 8, 1):
+                            writes.append(Request(1, host.allocate_rid(), size, unit, tb.random_data(size)))
+                    elif not host.blocked(1, unit // 8, 0):
+                        reads.append(Request(0, host.allocate_rid(), size, unit))
+                if reads:
+                    host.send_requests(1, reads)
+                if writes:
+                    host.send_requests(2, writes)
+            await ClockCycles(tb.dut.clk_link_i, 8)
+
+    async def stop(self):
+        self.running = False
+        await self.task
+
+
+def mode_bench(dut, trefi, same_bank, postpone, pullin):
+    settings = Settings(init_table=INIT_TABLE, ref_trefi=trefi, watchdog_link_cycles=40000,
+                        ref_ctrl=ref_ctrl(False, same_bank, postpone, pullin))
+    tb = MaintTestbench(dut, settings, registers=scrub_registers(0))
+    for device in tb.devices:
+        device.record_commands = True
+    return tb
+
+
+def commit_bound(tb, mode_2x, debts):
+    """Memory cycles from the COMMIT write to its answer that the interface specification
+    allows, from the largest debt of any rank at the write. Step 1 closes the banks, step 2
+    pays the debt with REFab (or a round of REFsb) while due points keep coming, then come at
+    most one extra refresh step and the MRW. A rank entering 2x mode may go back to step 2
+    once, for one more interval and one more REFab."""
+    t = tb.settings.timing
+    rfc = max(t["T_RFC1"], t["T_RFC2"])
+    close = cycles_of(t["T_RAS"] + t["T_WR"] + t["T_RP"]) + ISSUE
+    refab = cycles_of(rfc) + ISSUE
+    refsb_round = 4 * (cycles_of(t["T_RRD_SB"]) + ISSUE) + cycles_of(t["T_RFCSB"])
+    step = max(refab, refsb_round)
+    interval = tb.settings.ref_trefi // (1 if mode_2x else 2)
+    owed = max(debts)
+    count = 0
+    while owed + -(-(close + count * step) * TCK_PER_MEM // interval) - count > 0:
+        count += 1
+        if count > STEP_TWO_MOST:
+            raise TestFailure(f"debt {owed} at the commit is not paid in {STEP_TWO_MOST} REFab at an interval of "
+                              f"{interval} tCK; the case is set up outside what the specification promises")
+    extras = 0 if mode_2x else max(refab, 3 * (cycles_of(t["T_RRD_SB"]) + ISSUE) + cycles_of(t["T_RFCSB"]))
+    back = cycles_of(interval) + refab if mode_2x else 0
+    write = cycles_of(t["T_MRD"]) + ISSUE
+    return close + count * step + extras + back + write + ANSWER, count
+
+
+async def change_mode(tb, mode_2x, label, ready=None):
+    """REF_CTRL with the new mode and COMMIT of the refresh group on both sub-channels, checked
+    against the bound of the specification, with ready awaited between the two writes.
+    Returns the memory cycle of the COMMIT write."""
+    s = tb.settings
+    same_bank = bool(s.ref_ctrl >> 1 & 1)
+    await tb.reg_write(REG_REF_CTRL, ref_ctrl(mode_2x, same_bank, s.postpone, s.pullin))
+    if ready is not None:
+        await ready()
+    for device in tb.devices:
+        device.mode_change_to = mode_2x
+    written = await tb.commit_write(GROUP_REFRESH)
+    debts = {(sc, rank): tb.devices[sc].debts(rank, written * TCK_PER_MEM) for sc, rank in RANKS}
+    counts = {(sc, rank): list(tb.devices[sc].ranks[rank].refreshes_2x) for sc, rank in RANKS}
+    bound, step_two = commit_bound(tb, mode_2x, [max(debt) for debt in debts.values()])
+    tb.log.info("%s: COMMIT written in memory cycle %d, debts per bank index %s, 2x refreshes %s, bound %d "
+                "memory cycles with up to %d REFab of step 2", label, written, debts, counts, bound, step_two)
+
+    result = None
+    while tb.mem_cycle - written <= bound:
+        status = await tb.reg_read(REG_STATUS)
+        if not status & STATUS_COMMIT_BUSY:
+            result = bits(status, 4, 2)
+            break
+        await ClockCycles(tb.dut.clk_mem_i, 8)
+    done = tb.mem_cycle
+    for device in tb.devices:
+        device.mode_change_to = None
+    summary = change_summary(tb, written * TCK_PER_MEM)
+    tb.log.info("%s: answer %s after %d memory cycles, per rank %s", label, result, done - written, summary)
+    if result is None:
+        raise TestFailure(f"{label}: no answer to the COMMIT of memory cycle {written} within {bound} memory "
+                          f"cycles (REF_TREFI {s.ref_trefi}, debts {debts}); per rank since the write {summary}")
+    if result != 1:
+        raise TestFailure(f"{label}: COMMIT_RESULT {result} after {done - written} memory cycles, expected 1")
+
+    operand = 1 << 4 if mode_2x else 0
+    for sc, rank in RANKS:
+        writes = summary[(sc, rank)]["MRW"]
+        if writes != [operand]:
+            raise TestFailure(f"{label}: sc{sc} r{rank} got MR4 writes {writes} by the answer in memory cycle "
+                              f"{done}, expected one with operand {operand:#04x}")
+        if tb.devices[sc].ranks[rank].mode_2x != mode_2x:
+            raise TestFailure(f"{label}: sc{sc} r{rank} is not in the {'2x' if mode_2x else '1x'} mode")
+    return written
+
+
+def change_summary(tb, since):
+    """Per rank, the refreshes, the MR4 operands and the ACT since a tCK, and the tCK of the
+    first MR4 write."""
+    summary = {}
+    for sc, rank in RANKS:
+        mine = [entry for entry in tb.devices[sc].commands if entry[0] >= since and entry[2] == rank]
+        writes = [entry for entry in mine if entry[1] == MRW and bits(entry[3], 5, 8) == REF_MODE_MR]
+        summary[(sc, rank)] = {
+            REFAB: sum(1 for entry in mine if entry[1] == REFAB),
+            REFSB: sum(1 for entry in mine if entry[1] == REFSB),
+            "MRW": [entry[4] & 0xFF for entry in writes],
+            "MRW tCK": writes[0][0] if writes else None,
+            ACT: sum(1 for entry in mine if entry[1] == ACT),
+        }
+    return summary
+
+
+def next_due(device, rank, tck):
+    origin = device.mode_origin[rank]
+    assert origin is not None, "the due points of a rank are known only after its first mode change"
+    interval = device.ref_interval(rank)
+    return origin + ((tck - origin) // interval + 1) * interval
+
+
+async def pulled_in(tb, trefi):
+    """Wait until every rank is pulled in by at least one refresh and none falls due in the
+    next IDLE_AHEAD memory cycles, so that the COMMIT finds no debt to pay in step 2."""
+    waited = tb.mem_cycle
+    while True:
+        tck = tb.tck()
+        if all(max(tb.devices[sc].debts(rank, tck)) < 0
+               and next_due(tb.devices[sc], rank, tck) - tck > IDLE_AHEAD * TCK_PER_MEM for sc, rank in RANKS):
+            return
+        if tb.mem_cycle - waited > cycles_of(4 * trefi):
+            raise TestFailure("the idle ranks were not pulled in together within four 1x intervals")
+        await ClockCycles(tb.dut.clk_mem_i, 1)
+
+
+def log_broken(tb):
+    """Log the refreshes and mode writes of every rank that broke a check of the device model."""
+    for sc, device in enumerate(tb.devices):
+        for rank in range(2):
+            if any(f"r{rank} " in violation for violation in device.violations):
+                history = [(tck, name, bits(first, 6, 2) if name == REFSB else bits(second, 0, 8) if name == MRW
+                            else "") for tck, name, number, first, second in device.commands
+                           if number == rank and name in (REFAB, REFSB, MRW)]
+                tb.log.info("sc%d r%d refreshes and mode writes: %s", sc, rank, history)
+
+
+async def answered_after(tb, rng, since, label):
+    """Writes and read-backs on every rank after the change, and an ACT to every rank after its
+    MRW."""
+    host = tb.host
+    for sc, rank in RANKS:
+        units = [rank_unit(rng, sc, rank) for _ in range(4)]
+        host.send_requests(2, [Request(1, host.allocate_rid(), 64, unit, tb.random_data(64)) for unit in units])
+        await tb.wait_responses(limit_link_cycles=20000)
+        # the written blocks may be read from the write queue, the fresh ones only from the DRAM
+        fresh = [rank_unit(rng, sc, rank) for _ in range(4)]
+        host.send_requests(1, [Request(0, host.allocate_rid(), 64, unit) for unit in units + fresh])
+        await tb.wait_responses(limit_link_cycles=20000)
+    summary = change_summary(tb, since)
+    for sc, rank in RANKS:
+        entry = summary[(sc, rank)]
+        after = [command for command in tb.devices[sc].commands
+                 if command[2] == rank and command[1] == ACT and command[0] > entry["MRW tCK"]]
+        if not after:
+            raise TestFailure(f"{label}: no ACT to sc{sc} r{rank} after its MRW at tCK {entry['MRW tCK']}")
+
+
+async def leave_2x(dut, trefi_range, postpone_range, pullin_range, same_bank=False, loaded=False, idle=False):
+    """2x mode committed after bring-up, random traffic on every rank, then 1x committed with the
+    traffic still running (or after it with idle). With loaded, one rank is kept busy until its
+    debt reaches POSTPONE, and the COMMIT is written then."""
+    rng = random.Random(cocotb.RANDOM_SEED + 70)
+    trefi, postpone, pullin = (rng.randint(*trefi_range), rng.randint(*postpone_range),
+                               rng.randint(*pullin_range))
+    tb = mode_bench(dut, trefi, same_bank, postpone, pullin)
+    tb.log.info("REF_TREFI %d, POSTPONE %d, PULLIN %d, SAME_BANK %d", trefi, postpone, pullin, same_bank)
+    try:
+        await leave_steps(tb, rng, trefi, postpone, same_bank, loaded, idle)
+    finally:
+        log_broken(tb)
+
+
+async def leave_steps(tb, rng, trefi, postpone, same_bank, loaded, idle):
+    dut = tb.dut
+    await tb.bring_up()
+    await change_mode(tb, True, "into 2x")
+
+    traffic = Traffic(tb, rng, RANKS)
+    await ClockCycles(dut.clk_mem_i, rng.randint(1000, 3000))
+    if loaded:
+        sc, rank = rng.choice(RANKS)
+        load = Traffic(tb, rng, [(sc, rank)], outstanding=64, write_share=0.3)
+        waited = tb.mem_cycle
+        while max(tb.devices[sc].debts(rank, tb.tck())) < postpone:
+            if tb.mem_cycle - waited > cycles_of((postpone + 2) * trefi // 2):
+                raise TestFailure(f"sc{sc} r{rank} under load did not reach a debt of {postpone} in "
+                                  f"{tb.mem_cycle - waited} memory cycles")
+            await ClockCycles(dut.clk_mem_i, 1)
+        tb.log.info("sc%d r%d at debt %s in memory cycle %d", sc, rank, tb.devices[sc].debts(rank, tb.tck()),
+                    tb.mem_cycle)
+    if same_bank:
+        for _ in range(40):
+            if any(len({count % 2 for count in device.ranks[rank].refreshes_2x}) == 2
+                   for device in tb.devices for rank in range(2)):
+                break
+            await ClockCycles(dut.clk_mem_i, 100)
+        else:
+            raise TestFailure("no rank with mixed 2x refresh counts after 4,000 memory cycles of traffic")
+    if idle:
+        await traffic.stop()
+        await tb.wait_responses(limit_link_cycles=20000)
+    written = await change_mode(tb, False, "into 1x", (lambda: pulled_in(tb, trefi)) if idle else None)
+    if not idle:
+        await traffic.stop()
+    if loaded:
+        await load.stop()
+    await tb.wait_responses(limit_link_cycles=30000)
+    await answered_after(tb, rng, written * TCK_PER_MEM, "into 1x")
+    await tb.idle_link(400)
+    tb.finish()
+
+
+@cocotb.test()
+async def leave_2x_all_bank(dut):
+    await leave_2x(dut, (2608, 2636), (1, 4), (0, 4))
+
+
+@cocotb.test()
+async def leave_2x_loaded(dut):
+    await leave_2x(dut, (2630, 2630), (4, 4), (0, 4), loaded=True)
+
+
+@cocotb.test()
+async def leave_2x_same_bank(dut):
+    await leave_2x(dut, (2608, 2636), (1, 4), (0, 4), same_bank=True)
+
+
+@cocotb.test()
+async def leave_2x_same_bank_loaded(dut):
+    await leave_2x(dut, (2630, 2630), (4, 4), (0, 4), same_bank=True, loaded=True)
+
+
+@cocotb.test()
+async def leave_2x_slow(dut):
+    await leave_2x(dut, (2540, 2590), (1, 4), (0, 4))
+
+
+@cocotb.test()
+async def leave_2x_short(dut):
+    # the 2x interval of 670 to 700 tCK is just above T_RFC, and every rank is idle and paid up
+    # at the commit, so that step 2 has nothing to pay
+    await leave_2x(dut, (1340, 1400), (1, 4), (1, 4), idle=True)
+
+
+@cocotb.test()
+async def enter_2x(dut):
+    """Random traffic on every rank in the 1x mode, then 2x committed with it still running."""
+    rng = random.Random(cocotb.RANDOM_SEED + 70)
+    trefi, postpone, pullin = rng.randint(2608, 2636), rng.randint(1, 4), rng.randint(0, 4)
+    same_bank = rng.random() < 0.5
+    tb = mode_bench(dut, trefi, same_bank, postpone, pullin)
+    tb.log.info("REF_TREFI %d, POSTPONE %d, PULLIN %d, SAME_BANK %d", trefi, postpone, pullin, same_bank)
+    try:
+        await enter_steps(tb, rng)
+    finally:
+        log_broken(tb)
+
+
+async def enter_steps(tb, rng):
+    dut = tb.dut
+    await tb.bring_up()
+    traffic = Traffic(tb, rng, RANKS)
+    await ClockCycles(dut.clk_mem_i, rng.randint(1000, 3000))
+    written = await change_mode(tb, True, "into 2x")
+    await traffic.stop()
+    await tb.wait_responses(limit_link_cycles=30000)
+    await answered_after(tb, rng, written * TCK_PER_MEM, "into 2x")
+    await tb.idle_link(400)
+    tb.finish()
+
+
+TESTS = ("leave_2x_all_bank", "leave_2x_loaded", "leave_2x_same_bank", "leave_2x_same_bank_loaded",
+         "leave_2x_slow", "leave_2x_short", "enter_2x")
+
+
+def cases():
+    for name in TESTS:
+        for index, seed in enumerate(seeds(name, SEED_FILE)):
+            yield pytest.param(name, seed, marks=[pytest.mark.regress] if index >= CI_SEEDS else [])
+
+
+@pytest.mark.parametrize("testcase,seed", list(cases()))
+def test_mend_refresh(testcase, seed):
+    run_top("mend_refresh", testcase, seed)
