@@ -102,8 +102,8 @@ SECONDS = [
     ("dv/top/test_reset.py", 8),
     ("dv/top/test_ecc.py", 8),
     ("dv/top/test_order.py", 8),
+    ("dv/top/test_mend_refresh.py", 8),
     ("dv/top/test_top_link.py", 7),
-    ("dv/top/test_mend_refresh.py", 7),
     ("dv/unit/queues/test_queues_order.py", 5),
 ]
 # A node in no row: a testbench run is assumed to be short, a plain Python test shorter

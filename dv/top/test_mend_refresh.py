@@ -221,6 +221,13 @@ async def answered_after(tb, rng, since, label):
             raise TestFailure(f"{label}: no ACT to sc{sc} r{rank} after its MRW at tCK {entry['MRW tCK']}")
 
 
+async def idle_after(tb):
+    """Two intervals of the 1x mode with nothing queued. Every rank is then refreshed early
+    down to PULLIN, so a debt that the block carried over the change as more than the device
+    model did breaks the pull-in limit."""
+    await ClockCycles(tb.dut.clk_mem_i, cycles_of(2 * tb.settings.ref_trefi))
+
+
 async def leave_2x(dut, trefi_range, postpone_range, pullin_range, same_bank=False, loaded=False, idle=False):
     """2x mode committed after bring-up, random traffic on every rank, then 1x committed with the
     traffic still running (or after it with idle). With loaded, one rank is kept busy until its
@@ -272,7 +279,7 @@ async def leave_steps(tb, rng, trefi, postpone, same_bank, loaded, idle):
         await load.stop()
     await tb.wait_responses(limit_link_cycles=30000)
     await answered_after(tb, rng, written * TCK_PER_MEM, "into 1x")
-    await tb.idle_link(400)
+    await idle_after(tb)
     tb.finish()
 
 
@@ -331,7 +338,7 @@ async def enter_steps(tb, rng):
     await traffic.stop()
     await tb.wait_responses(limit_link_cycles=30000)
     await answered_after(tb, rng, written * TCK_PER_MEM, "into 2x")
-    await tb.idle_link(400)
+    await idle_after(tb)
     tb.finish()
 
 
