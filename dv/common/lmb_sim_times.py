@@ -62,6 +62,15 @@ SIM_US = {
         "second_datapath_reset": 27.7,
         "sleep_through_1x": 10.0,
     },
+    "test_mend_refresh": {
+        "leave_2x_same_bank": 15.4,
+        "leave_2x_loaded": 14.7,
+        "leave_2x_same_bank_loaded": 14.6,
+        "leave_2x_slow": 14.4,
+        "leave_2x_all_bank": 12.9,
+        "leave_2x_short": 12.4,
+        "enter_2x": 12.0,
+    },
     "test_mend_sched": {
         "scrub_rate_raised": 72.7,
         "postpone_lowered": 16.3,
