@@ -1059,3 +1059,91 @@ them.
      - none, holds
      - None needed.
      - ``test_ecc::test_injected_errors``, ``test_ecc_random``
+
+Refresh-mode change review
+--------------------------
+
+A rank that leaves 2x mode now pays its debt once and then goes on to its
+extra refreshes and MRW, carrying a debt owed at the MRW into 1x mode
+(interface specification, Refresh mode). The cases below were worked through
+that rule and the RTL of ``lmb_refresh_rank`` and ``lmb_refresh_sc``, partly
+by reading and partly in runs of the refresh unit with a scratch stand-in
+that uses the reset timing set and grants a cycle late as the scheduler does.
+That stand-in is not one of the project's tests. M5 found a fault in the
+first form of the change, which is fixed. M2 and M3 hold before and after
+the change and are listed as known issues. M4 and M6 are now stated in the
+interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 30 28
+
+   * - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - M1. A rank leaves 2x mode under load with a 2x interval of 1,304 to
+       1,318 tCK, reset timing set, ``POSTPONE`` 1 to 4. A due point passes
+       after the debt was paid and before the MRW. The rank does not go back
+       to a paying REFab, which would flip every 2x count again, and a debt
+       of 1 is carried into 1x mode as 1 (for example REFab at tCK 5,320 and
+       5,972, MRW at 6,624).
+     - none, holds
+     - None needed.
+     - ``test_mend_refresh`` leave_2x cases, ``dv/unit/refresh``
+       ``test_refresh`` leave_2x cases
+   * - M2. A rank leaves 2x mode with a 2x interval near ``T_RFC``. Every
+       REFab waits the larger of ``T_RFC1`` and ``T_RFC2`` during the change,
+       so step 2 gains little per interval. At ``REF_TREFI`` 1,304 the debt
+       stays at 1 and no MRW comes, at 1,320 to 1,400 the change takes over
+       5,000 memory cycles, and at 1,000 the debt passes ``POSTPONE`` + 1.
+     - hang and refresh limit, medium
+     - None in this change. Timing each REFab by the mode of its own rank
+       would remove it. Listed in the README.
+     - not covered
+   * - M3. Both ranks of a sub-channel enter 2x mode with ``REF_TREFI`` 680
+       to 708 under load. The first rank to get its MRW has a 354 tCK
+       interval but is held to a 650 tCK ``T_RFC`` while the other rank is
+       still in step 2, and its debt reached 4 with ``POSTPONE`` 2.
+     - refresh limit, medium
+     - As M2. Listed in the README.
+     - not covered
+   * - M4. The due point after the last paying REFab of step 2 falls in the
+       memory cycle of that REFab at an earlier tCK. Counted to the tCK the
+       debt never reaches 0, while the block counts it after the REFab and
+       carries it over the MRW.
+     - specification gap, low
+     - The interface specification states that the debt is counted per
+       memory cycle and when step 2 ends. The device model accepts either
+       count within 16 tCK of a due point.
+     - ``dv/env`` selftests of the due window
+   * - M5. A second commit restores 2x mode after the rank's debt was paid
+       and a due point raised it again, before its MRW. In the first form of
+       the change the rank kept from paying and wrote an MRW of 2x mode with
+       a debt of 1, which the carry doubled to 2, above ``POSTPONE`` + 1
+       with ``POSTPONE`` 0.
+     - refresh limit, medium
+     - The rank pays only once while it is leaving 2x mode, so an MRW that
+       keeps the mode comes with every debt at most 0. The interface
+       specification states the case.
+     - ``dv/unit/refresh`` ``test_refresh`` leave_2x_revoked
+   * - M6. ZQ calibration falls due while a rank changes mode. The Start or
+       Latch waits for the whole change.
+     - specification gap, low
+     - Stated in the interface specification, ZQ calibration.
+     - not covered
+   * - M7. Same-bank refresh with mixed 2x counts and debts, ``PULLIN`` 1 to
+       4, ``REF_TREFI`` 2,540 to 2,620, both directions. The REFsb pairing
+       pays only the index that owes, debts such as [0, 0, 0, 1] are carried
+       per index, and an extra REFab never meets an index at the pull-in
+       limit after a due point, because a due point raises all four.
+     - none, holds
+     - None needed.
+     - ``test_mend_refresh`` leave_2x_same_bank cases, ``test_refresh``
+       leave_2x_same_bank
+   * - M8. The device model and the refresh unit's model restarted an awake
+       rank's debt at 0 at the MRW and flagged a positive one, so they
+       rejected the carry.
+     - testbench, medium
+     - Both models apply the carry and the payment rule of Refresh mode.
+     - ``dv/env`` selftests, ``test_refresh`` modes

@@ -889,19 +889,28 @@ mode on its own while the other rank keeps serving:
    interval of the new mode after the first tCK of the memory cycle that
    holds the MRW. A debt of at most 0 restarts at 0.
 
-A rank that leaves 2x mode goes back to step 2 for no due point that passes
-after step 2 has ended. The extra refreshes pay what they can, as above, and a
-debt still owed at the MRW is carried into 1x mode, halved and rounded up, as
-for a rank that wakes from self-refresh (see `Self-refresh`_). The extra
-refreshes and the MRW then follow one another, each waiting ``T_RFC`` at most
-once, so the change ends for every interval longer than ``T_RFC``.
+A rank that leaves 2x mode does not go back to step 2 once step 2 has ended.
+From then until its MRW, every REFab pays one of every index when some index
+owes a refresh and no index is at the pull-in limit, and every REFsb pays its
+own index when that index owes one. A debt still owed at the MRW is carried
+into 1x mode index by index, halved and rounded up, as for a rank that wakes
+from self-refresh (see `Self-refresh`_). The extra refreshes and the MRW
+follow one another, each waiting ``T_RFC`` at most once.
+
+The block counts the debt per memory cycle. Step 2 ends in the first memory
+cycle in which the block counts every index of the rank at most 0, and a due
+point is counted in the memory cycle that holds it, after a refresh issued in
+that cycle. An extra refresh that pays nothing and the MRW are not issued in
+the three memory cycles before a due point of the rank.
 
 A rank that enters 2x mode has no extra refreshes. A due point that passes
-before its MRW sends it back to step 2, so the MRW comes once the last REFab
-of step 2, the ``T_RFC`` after it and about ten memory cycles of offer and
-issue fall between two due points. That holds for every 1x interval longer
-than ``T_RFC`` by about 40 tCK, and with the reset timing set for every
-``REF_TREFI`` whose 2x interval is longer than ``T_RFC2``.
+before its MRW sends it back to step 2.
+
+A commit that restores the rank's own mode before its MRW does not end the
+change at once. The rank still pays its debt, gets the extra refreshes of step
+3 when it is in 2x mode and some 2x count is odd, and then an MRW of its own
+mode, which comes with every debt at most 0 and, like any MRW of MR4, starts
+the rank's next interval.
 
 From the commit until every awake rank of the sub-channel has had its MRW,
 ``T_RFC`` is the larger of ``T_RFC1`` and ``T_RFC2``. The commit completes
@@ -1000,6 +1009,8 @@ whole interval in hand. A refresh for which the rank is already held when the
 Start falls due is completed first, and so is a refresh without room. The
 Start can therefore issue later than it otherwise would by the time to close
 the rank for that refresh (up to ``T_WR`` and ``T_RP``) and its ``T_RFC``.
+A Start or Latch that falls due while the rank changes its refresh mode waits
+until the rank has had its MRW.
 An early refresh of an idle rank that has not issued yet gives way to the
 Start instead.
 

@@ -1253,6 +1253,51 @@ The maintenance tests depend on these decisions.
        1,200 memory cycles after its last read.
 
 
+Refresh-mode changes near twice T_RFC
+-------------------------------------
+
+The tests in ``test_mend_refresh`` change the refresh mode of both
+sub-channels under traffic with 2x intervals close to twice ``T_RFC1``, where
+a rank that went back to paying after each due point would never reach its
+MRW. They run with the reset timing set, scrub off and the device model with
+the maintenance checks. Each case commits 2x mode, runs random reads and
+writes, and then commits 1x mode (group 1). The answer must be result 1 within
+a bound from the interface specification (Refresh mode): the banks closed, the
+REFab of step 2 for the debt at the commit against the due points that keep
+coming, one extra refresh and the MRW, each at the larger ``T_RFC`` plus 10
+memory cycles of offer and issue, and 300 memory cycles for the answer. Every
+rank must get exactly one MRW of MR4 with the new operand, an ACT after it, and
+an answer to fresh writes and reads. Two idle 1x intervals then follow, so a
+debt that the block carried larger than the device model shows up as a
+refresh pulled in past its limit. The seeds are in
+``dv/tests/cases/mend_refresh_seeds.txt``, the first six of each test in
+``make test`` and the rest in ``make regress``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Settings
+   * - ``leave_2x_all_bank``
+     - ``REF_TREFI`` 2,608 to 2,636, ``POSTPONE`` 1 to 4, ``PULLIN`` 0 to 4
+   * - ``leave_2x_loaded``
+     - ``REF_TREFI`` 2,630, ``POSTPONE`` 4, one rank loaded until its debt
+       reaches 4 before the commit
+   * - ``leave_2x_same_bank``, ``leave_2x_same_bank_loaded``
+     - The two above with ``SAME_BANK`` 1, the 2x counts of the rank mixed at
+       the commit
+   * - ``leave_2x_slow``
+     - ``REF_TREFI`` 2,540 to 2,590
+   * - ``leave_2x_short``
+     - ``REF_TREFI`` 1,340 to 1,400, ``PULLIN`` 1 to 4, the ranks idle at the
+       commit with a debt of at most -1 and no due point in the next 60
+       memory cycles
+   * - ``enter_2x``
+     - The change from 1x to 2x mode at ``REF_TREFI`` 2,608 to 2,636 under
+       traffic, every debt at most 0 at the MRW
+
+
 Bank hold, refresh limit and scrub rate corner cases
 ----------------------------------------------------
 

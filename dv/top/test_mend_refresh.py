@@ -27,7 +27,7 @@ ISSUE = 10
 ANSWER = 300
 # memory cycles without a due point that an idle commit leaves for the COMMIT write
 IDLE_AHEAD = 60
-# most REFab of step 2 that a case may need before the specification's promise is out of reach
+# most REFab of step 2 a case may need; a setup that needs more is refused, not judged
 STEP_TWO_MOST = 40
 
 
@@ -97,7 +97,7 @@ def commit_bound(tb, mode_2x, debts):
         count += 1
         if count > STEP_TWO_MOST:
             raise TestFailure(f"debt {owed} at the commit is not paid in {STEP_TWO_MOST} REFab at an interval of "
-                              f"{interval} tCK; the case is set up outside what the specification promises")
+                              f"{interval} tCK; the settings of the case leave step 2 too little room")
     extras = 0 if mode_2x else max(refab, 3 * (cycles_of(t["T_RRD_SB"]) + ISSUE) + cycles_of(t["T_RFCSB"]))
     back = cycles_of(interval) + refab if mode_2x else 0
     write = cycles_of(t["T_MRD"]) + ISSUE

@@ -64,7 +64,9 @@ serves requests of 32 to 256 bytes.
   (a due ZQCal Start goes ahead of a refresh that has room), retirement (drain, PREab, SRE,
   and a rank asleep when it is retired wakes to serve the requests admitted
   before) and return to service (SRX, T_XS, exit refresh). After SRX the 2x
-  refresh counts are paired before the mode write that leaves 2x mode.
+  refresh counts are paired before the mode write that leaves 2x mode. An
+  awake rank leaving 2x mode pays its debt once, then pairs its 2x counts and
+  carries a debt owed at its mode write into 1x mode.
 - Write buffer of 64 x 256 bytes in SRAM, SEC-DED on every 40-bit beat, WR
   data on a fixed-latency path (3 and 4 memory cycles after the WR, against a
   deadline of 5), correction of single-bit and flagging of double-bit errors
@@ -157,7 +159,7 @@ is missing.
 
 CI runs every test case with at least one fixed seed, except those of
 `test_reduced_marks`, whose reduced lmb_top model is a second build of several
-hundred CPU seconds. `make regress` runs the whole set, which adds that file, seeds 203, 205, 207, 208, 209 and 211 of `test_stress`,
+hundred CPU seconds. `make regress` runs the whole set, which adds that file, seeds 7 to 12 of every `test_mend_refresh` case, seeds 203, 205, 207, 208, 209 and 211 of `test_stress`,
 seeds 105, 107 to 112 and 114 to 116 of `ecc_random_host` and seeds 102,
 105, 107 to 112 and 114 to 116 of `ecc_random_scrub` and seeds 38 and 39 of
 every `test_ecc_count_resets` case (`dv/conftest.py`, `CI_SEEDS`), and seeds
@@ -250,7 +252,8 @@ built or a weakness that was found, with its reason.
 | A maintenance offer can be passed over by the other rank's | Each sub-channel shows one offer, and the offer shown keeps its place until it is withdrawn or only the other rank's command is permitted. An offer whose command becomes permitted while the other rank's offer holds the place waits for that offer's grant, and gets its place at most three memory cycles later, so it issues up to three cycles later than the bound above (Command scheduler, Maintenance commands). In `test_maint_delay` (`make test` of commit 730cb82) six of 645 maintenance commands were passed over so, and got their place one or two cycles later. `test_maint_delay[all]` checks the place and the delay of every offer, including those that wait unseen behind the other rank's, which it reads inside `lmb_refresh_sc`. The bound holds while the waiting command stays permitted. An offer whose permission lapses before its grant can lose its place again to a permitted offer of the other rank and wait once more, and no test has reached that case. From the RTL, a rank held for its sequence gets no command that could take a permission back, so such a lapse needs a timing commit that lengthens a limit or, under same-bank refresh, a command to another bank index of the rank that was decided before the yield. Once the permission is back, the offer again waits for at most one grant of the other rank, so no rank starves, but the total wait is neither bounded in the scheduler document nor tested. |
 | Separate requests to one bank 20 tCK apart | The bursts of one request issue at the slot-rounded T_CCD_L (12 tCK for reads, T_CCD_L_WR of 44 tCK for writes at the reset timing), but two requests to one bank are 20 tCK apart, because stage one of the queues names the next winner of a bank only after the previous entry has been removed. `test_perf` single_bank_stream measures 256-byte reads to one bank against the 66.7% of the data bus that the DRAM allows and fails its floor of 95% of that limit, scaled down by the time a refresh held the rank (`STREAM_TOLERANCE` in `dv/top/test_perf.py`, figure `single_bank_read_stream`). It stays in the suite as an expected failure. The default address map spreads consecutive blocks over sub-channels, ranks and banks, so the random and sequential figures are not affected. |
 | Look-ahead permissions pause after a bound change | In the cycle after any change of the timing bounds or the refresh mode (a swap window opening or closing, a power or refresh-rate commit), `ok_ahead_o` of lmb_timing permits nothing, so the scheduler's pick stage loses one cycle of picks at each such change. The issue stage still checks `ok_o`, so no limit is broken. The assertion that the next `ok_o` permits nothing that `ok_ahead_o` refused is checked per rank and skips a rank that had a command. The finer rule per command is checked only by the timing unit's testbench. |
-| Refresh-mode change with a refresh interval shorter than T_RFC1 | In a development run of the scheduler unit test with `REF_TREFI` at 1,200 memory cycles in 2x mode, shorter than T_RFC1, the return from 2x mode did not finish: extra REFab came 163 cycles apart and three ranks got no mode write in 1,400 cycles. Such an interval leaves a rank no time outside refresh. The register document gives no rule against it, and the case is not kept as a test. |
+| Refresh-mode change with a 2x interval near T_RFC | From the commit until every awake rank of the sub-channel has had its MRW, every REFab is held to the larger of T_RFC1 and T_RFC2, so a rank in 2x mode pays its debt down (step 2 of the interface specification, Refresh mode) by only the part of each 2x interval left over from T_RFC and about four memory cycles of offer and issue. In runs of the refresh unit with a scratch stand-in that grants as the scheduler does, outside the project's tests, leaving 2x mode under load did not end within 8,000 memory cycles at `REF_TREFI` 1,304 (`POSTPONE` 2) and 1,320 (`POSTPONE` 3), took about 5,500 memory cycles at 1,400 (`POSTPONE` 4), and at 1,000 the debt passed `POSTPONE` + 1 (`RefreshDebtBelowLimit`). A ZQCal Start or Latch that falls due waits for the change. The project's tests with such intervals (`test_refresh` leave_2x_near_rfc at 1,370 to 1,400 with `POSTPONE` 1 or 2, `test_mend_refresh` leave_2x_short at 1,340 to 1,400 with idle ranks) pass. Timing each REFab by the mode of its own rank would remove the wait, and no change of the timing unit has been tried. The register document gives no lower bound on `REF_TREFI`. |
+| Entering 2x mode with REF_TREFI below about twice T_RFC1 | A rank that has had its MRW into 2x mode is still held to the larger T_RFC until the other rank of its sub-channel has had its own, so with a 2x interval shorter than T_RFC1 its debt rises while the other rank is still paying. In the same scratch runs, with `REF_TREFI` 680 to 708 and `POSTPONE` 2 under load, the debt of the first rank reached 4, above `POSTPONE` + 1, in 1 of 4 seeds at 708, 4 of 4 at 690 and 2 of 4 at 680. No project test runs the change into 2x mode below 2,608 tCK. |
 | Early WR read from the command bus | lmb_wdata reads the SRAM in the WR's own cycle, addressed from the scheduler's command register, so that register still reaches the bank enables and addresses and the fill and forward state in one cycle. No output of lmb_wdata depends on it, because the write data waits in a two-entry queue whose ready is registered, and each fill is done one cycle later for it (Write buffer). In `make synth SYNTH_TOPS=lmb_wdata` on the `lmb_wdata` RTL of commit cd63dfa, which differs from this version in assertions only, the worst path starts at `cmd_i` and has +405.7 ps, against -21.9 ps to `wdat_ready_o` on the RTL before that commit. In the whole-design `make synth` of 5362aba the worst path ending in lmb_wdata has +841.9 ps, from the scheduler's command register. |
 | Power-down waits a little longer than needed | No PDE is decided until CL + 11 tCK after the rank's last RD and T_WR + 3 tCK after its last WR, rounded up to memory cycles, plus three cycles of the offer pipeline, a few cycles past the DDR5 minimum that the specification states. |
 | ZQCal Start can be late by one refresh | A due ZQCal Start goes ahead of any refresh that has room, but a refresh already under way finishes first, so the Start can come up to T_WR + T_RP + T_RFC after it fell due. |
@@ -301,7 +304,7 @@ built or a weakness that was found, with its reason.
 | Read return layout node leaves out the link rate | `test_rdret_layout` runs every read return case but `link_throughput`, because one sub-channel cannot fill the link. The rdret nodes run explicit case lists, so a new case must be added to them to run. |
 | A new build folder starts with an empty compiler cache | Each `BUILD` folder holds its own ccache, so the first run on a new folder builds every model from scratch, like a clean clone. Two folders can share one cache by setting `CCACHE_DIR`, since ccache may be used by several runs at once. |
 | Reduced layouts miss full-size fan-out | At layout size a limit bit of `lmb_timing` drives 16 bank trackers instead of 64, so a reduced layout does not show every full-size path. |
-| Gate-level test and X check at reduced size only | Both checks ran only on the reduced lmb_top netlist of `make synth-gate` (874,075 cells from the source copy of 2026-12-22 00:52:45 UTC, which predates the backlog RAM and RESET_n release of `lmb_phyif`, the ECC events of `lmb_rdret` and `lmb_cfg`, the held-data crossing's reset rules and the write-data queue of `lmb_wdata`, with 8 slots, 16 read tags and 8 initialization entries, ports and address map unchanged), with `GATE_MEMORY_GB=16`. `make gls` passes `random_data` there in Icarus, which brings the block up and checks 500 random reads and writes of 32 to 256 bytes against the reference model in 7,307 ns simulated. The compile (`make gls-compile`) took 84 s and 89 CPU s at a peak of 10.6 GB, the run 2,151 s and 2,144 CPU s at 3.9 GB, within the 3,600 s of `GATE_TIMEOUT`, and the shorter `short_data` passes in 933 s. `make gls-selftest` passes, so with one response data bit tied in a copy of the netlist `make gls` fails on scoreboard errors. `make xcheck` passes there too (155 control output bits X before reset and all known after it, compile 81 s at 10.6 GB and run 175 s at 3.9 GB), and `make xcheck-selftest` passes. These runs compiled the platform's cell models. Neither check has run on a full-size netlist of `make synth`, of which one of this version exists (1,641,168 cells, source copy of 2026-12-23 08:38:52 UTC). With the platform's models Icarus would need about 19 GB to compile it. Icarus now compiles the cell models that `dv/gate/lmb_cell_models.py` rewrites (timing views dropped, combinational cells as UDPs, each cell compared with the platform's by `make gate-cells`), which cut the compile peak of five unit netlists to 38 to 47 % and the run peak to 33 to 39 % (`make gls-compile` with and without `GATE_CELLS=platform`, Physical design, Cost of the simulation). `lmb_wdata` is of the RTL of commit cd63dfa, which differs from this version in assertions only, `lmb_refresh` of the sources before its last two changes (the offer choice, and the retirement wake and exit pairing), and the other three of the sources before the read return split and the ECC count changes. From these shares the full netlist is predicted at 7.2 to 8.9 GB to compile and 2.3 to 2.7 GB to run, within `GATE_MEMORY_GB` (12 GB), and the reduced one at 4.0 to 5.0 GB and 1.3 to 1.5 GB. No lmb_top netlist has been compiled with the rewritten models yet, and none of the mended sources exists, so the gate-level test and X check of lmb_top still rest on the platform's models, and `make gls-selftest` and `make xcheck-selftest` have not run on this version. Their planted faults name `rsp_flit_o` of `lmb_rdret_packer` and `dram_reset_n_o` of `lmb_phyif_init`, which the RTL of this version still has. On the `lmb_refresh` netlist of the sources before its offer-choice change, five unit tests pass in Icarus with either form, each at the same simulated time. Verilator needs about 24 GB for even the reduced netlist, so `make gls` runs lmb_top in Icarus (`GLS_SIM`). Both targets take the netlist of `make synth` unless `NETLIST` names the reduced one. |
+| Gate-level test and X check at reduced size only | Both checks ran only on the reduced lmb_top netlist of `make synth-gate` (874,075 cells from the source copy of 2026-12-22 00:52:45 UTC, which predates the backlog RAM and RESET_n release of `lmb_phyif`, the ECC events of `lmb_rdret` and `lmb_cfg`, the held-data crossing's reset rules and the write-data queue of `lmb_wdata`, with 8 slots, 16 read tags and 8 initialization entries, ports and address map unchanged), with `GATE_MEMORY_GB=16`. `make gls` passes `random_data` there in Icarus, which brings the block up and checks 500 random reads and writes of 32 to 256 bytes against the reference model in 7,307 ns simulated. The compile (`make gls-compile`) took 84 s and 89 CPU s at a peak of 10.6 GB, the run 2,151 s and 2,144 CPU s at 3.9 GB, within the 3,600 s of `GATE_TIMEOUT`, and the shorter `short_data` passes in 933 s. `make gls-selftest` passes, so with one response data bit tied in a copy of the netlist `make gls` fails on scoreboard errors. `make xcheck` passes there too (155 control output bits X before reset and all known after it, compile 81 s at 10.6 GB and run 175 s at 3.9 GB), and `make xcheck-selftest` passes. These runs compiled the platform's cell models. Neither check has run on a full-size netlist of `make synth`, of which one of this version exists (1,641,168 cells, source copy of 2026-12-23 08:38:52 UTC). With the platform's models Icarus would need about 19 GB to compile it. Icarus now compiles the cell models that `dv/gate/lmb_cell_models.py` rewrites (timing views dropped, combinational cells as UDPs, each cell compared with the platform's by `make gate-cells`), which cut the compile peak of five unit netlists to 38 to 47 % and the run peak to 33 to 39 % (`make gls-compile` with and without `GATE_CELLS=platform`, Physical design, Cost of the simulation). `lmb_wdata` is of the RTL of commit cd63dfa, which differs from this version in assertions only, `lmb_refresh` of the sources before its last three changes (the offer choice, the retirement wake and exit pairing, and the single payment of debt when an awake rank leaves 2x mode), and the other three of the sources before the read return split and the ECC count changes. From these shares the full netlist is predicted at 7.2 to 8.9 GB to compile and 2.3 to 2.7 GB to run, within `GATE_MEMORY_GB` (12 GB), and the reduced one at 4.0 to 5.0 GB and 1.3 to 1.5 GB. No lmb_top netlist has been compiled with the rewritten models yet, and none of the mended sources exists, so the gate-level test and X check of lmb_top still rest on the platform's models, and `make gls-selftest` and `make xcheck-selftest` have not run on this version. Their planted faults name `rsp_flit_o` of `lmb_rdret_packer` and `dram_reset_n_o` of `lmb_phyif_init`, which the RTL of this version still has. On the `lmb_refresh` netlist of the sources before its offer-choice change, five unit tests pass in Icarus with either form, each at the same simulated time. Verilator needs about 24 GB for even the reduced netlist, so `make gls` runs lmb_top in Icarus (`GLS_SIM`). Both targets take the netlist of `make synth` unless `NETLIST` names the reduced one. |
 | Gate-level checks are functional only | Both simulators ignore the delays of the ASAP7 cell models, and an X reported by `make xcheck` must be traced to its flop, because a gate passes an X that its other inputs would mask. `make xcheck` samples the outputs from 16 memory cycles after reset, so a flop without reset that is loaded with known values before then is not found. In `make xcheck-selftest` the X on `dram_reset_n_o` lasted only three checked cycles. Icarus runs the rewritten cell models, which `make gate-cells` holds to the platform's on every input of 0, 1, x and z of a combinational cell and on 20,000 random steps of a sequential one. A cell turned into a UDP settles in fewer evaluation steps than its gates, which could change a capture only where a clock passes through a cell, and no clock does in the netlists of this version. |
 | Unused PHY write beats not checked for X at gate level | The top-level testbench reads only the enabled and unmasked beats of `phy_wr_data_o` and `phy_wr_mask_o`, because the DRAM model stores nothing else, so in the Icarus run of `make gls` an unknown bit in an unused or masked beat is not reported. An unknown bit in a beat that is used fails the test. |
 | Copy request number not proved against wrap | The request for the committed copy carries a 4-bit number, and the sequencer loads only the image that answers its latest request. That a stale image is at most a few requests old, far from a wrap of the number, is argued from the crossing and not proved, because the proof sees the sequencer alone with free image numbers. |
@@ -314,7 +317,8 @@ built or a weakness that was found, with its reason.
 | Kept row behind a read with no timeout | A newly opened row is kept for its waiting row hit until a column command has used it (Command scheduler, Kept rows). A hit that column commands of a higher class pass over for a long time keeps the other class's misses to its bank waiting that long. With the request timeout of every class in use the wait is bounded, but a read with no timeout can hold them without bound. No test reaches it. |
 | Reduced-size starvation test in make regress only | `test_mend_sched` meeting_marks runs the one-bank rounds with T_RCD 80 above T_RAS 71 and water marks 8 and 8 under each page policy on seeds 1 to 3 at full size. `test_reduced_marks` runs the same rounds on the 8-slot lmb_top of `make synth-gate` under each policy, with marks 11 and 16 (seeds 1 to 3) and with the reset marks 8 and 24 (seeds 4 to 6). Its model took 373 CPU s to build with an empty compiler cache, so it runs in `make regress` only and `make ci` does not run it. Every mark pair of a top-level starvation test acts as 8 and 8. Marks that leave a gap, crossing marks and a high mark of 0 have no top-level starvation test at either size. The rounds end at the last response, and a write completes at admission, so writes still in their slots then are not followed to the bus. The idle-timeout case uses 32 memory cycles, above T_RCD; an idle time below T_RCD is tried only in the scheduler unit tests. |
 | Only an all-zero head word is fill | A head word of type 0 with any other bit set is not fill but a packet fault (`ERR_PKT_FAULT`), and the decoder discards its class's stream up to the next marked head, as the interface specification (Packets, Errors) states. A host that sends type 0 with stray bits as fill loses the rest of that flit's packets of the class. |
-| Device model after an awake rank leaves 2x mode | The DDR5 device model of the testbench lets the extra REFsb of an awake rank that leaves 2x mode pay debt, so at an index already at its pull-in limit it may flag a refresh that the interface specification (Refresh mode) allows. It accepts any MRW after SRX that changes the rank's refresh mode and leaves the check that a commit changed `REF_CTRL.MODE_2X` to the tests (`test_mend` sleep_through_1x checks the operand). Both were found by reading the model, not by a run. |
+| Device model near a due point at a change of the refresh mode | When an extra refresh or the MRW of an awake rank leaving 2x mode comes within 16 tCK of a due point, the device model of the testbench cannot tell whether the block counted that point before the command, so it keeps both debts and flags only when both break a limit. The 16 tCK is the block's issue delay, not a figure of the interface specification. A carry that the block makes one too small stays within `POSTPONE` + 1 under load and is caught only if a later pull-in shows it. The model accepts any MRW after SRX that changes the rank's refresh mode and leaves the check that a commit changed `REF_CTRL.MODE_2X` to the tests (`test_mend` sleep_through_1x checks the operand). |
+| A commit that restores the refresh mode during a change | A rank whose committed mode returns to its own before its MRW still pays its debt, gets the extra refreshes of step 3 when its 2x counts are odd, which pay nothing, and an MRW of its own mode that starts its next interval, as the interface specification (Refresh mode) states. The device model of the top-level testbench ignores an MRW that keeps the mode and counts such an extra REFab as paying, so its count and the block's part after such a commit. Only the refresh unit test reaches this case. |
 | lmb_admit alone misses the memory clock at full size | `make synth SYNTH_TOPS=lmb_admit` at full size gives -107.4 ps at the slow corner on 256 endpoints from `u_tags/pend_o` to `u_slots/rwait_q`, both on the source copy of 2026-12-23 03:59:01 UTC, whose `lmb_admit` is that of this version (93,997 cells), and on a copy of the sources of 29b1ef0, before the scrub-hold change (93,969 cells), neither with the crossing bounds. In the whole-design `make synth` of 5362aba the same paths have +98.3 ps, and the layout of lmb_admit at its layout size (16 slots, source copy of 2026-12-23 06:45:59 UTC) has +57.0 ps (Physical design). The read-wait adder tree of a new slot is the deepest path of the memory clock. |
 | Two-core CI time not measured for this version | The `.ci/run` of commit 08bd5fd took 1,715 s with 10,991 CPU s in `make ci` on eight cores shared with layout steps at a load of 7 to 11, against 13,304 CPU s for the version before it at a load of 12 to 20. Were 10,991 CPU s the cost of a run alone, two cores would need about 5,500 s, below the 7,000 s that CI has there, but no run of this version was held to two cores. An earlier version with 5,316 CPU s took 2,667 s on two cores. |
 | One burst chain at a time | A pick that issues beside a running chain does not start a chain of its own, and when a maintenance offer is granted and the chain may use only the offer's slot, no column issues in that cycle. The cover property `c_column_waits_for_offer` of the issue stage marks that cycle. The scheduler unit test `test_column_waits_for_offer` reaches it (10 hits in the coverage of `make ci`) with T_PPD raised to 10, and checks that the waiting read's bursts all issue in order. |
