@@ -261,17 +261,23 @@ def test_setup_mode_write_keeps_the_count():
     assert device.refresh_debt(1, 140 + 599) == 0 and device.refresh_debt(1, 140 + 600) == 1
 
 
-def test_extra_refresh_when_leaving_2x_pays_nothing():
-    timing = timing_with(T_RFC1=100, T_RFC2=60)
-    # 2x from the setup write, one REFab paying the first due point, then the extra REFab of
-    # a change back to 1x with the debt paid, then the MRW
-    sequence = [mode_write(0, 0, True), (440, 0, REFAB, {}), (520, 0, REFAB, {}), mode_write(600, 0, False)]
+def run_leaving_2x(sequence, timing):
+    """The sequence, command by command, on a device told that a change to 1x is under way."""
     device = Ddr5SubChannel(0, timing, refresh_tolerance=0, ref_trefi=800, pullin=0)
     device.set_dram_reset(1, 0)
     device.mode_change_to = False
     for tck, rank, name, fields in sequence:
         words = encode_command(name, **fields)
         device.execute(name, rank, words[0], words[1] if len(words) > 1 else 0, tck)
+    return device
+
+
+def test_extra_refresh_when_leaving_2x_pays_nothing():
+    timing = timing_with(T_RFC1=100, T_RFC2=60)
+    # 2x from the setup write, one REFab paying the first due point, then the extra REFab of
+    # a change back to 1x with the debt paid, then the MRW
+    sequence = [mode_write(0, 0, True), (440, 0, REFAB, {}), (520, 0, REFAB, {}), mode_write(600, 0, False)]
+    device = run_leaving_2x(sequence, timing)
     assert device.violations == [], device.violations
     # without the commit in progress the second REFab is a pull-in past the limit of 0
     device = run(sequence, timing, ref_trefi=800, pullin=0)
@@ -283,12 +289,7 @@ def test_awake_rank_leaving_2x_carries_its_debt():
     # the extra REFab at 520 finds the debt paid and pays nothing, and the due point at 800
     # is owed at the write, so the rank owes one 1x refresh after it
     sequence = [mode_write(0, 0, True), (440, 0, REFAB, {}), (520, 0, REFAB, {}), mode_write(900, 0, False)]
-    device = Ddr5SubChannel(0, timing, refresh_tolerance=0, ref_trefi=800, pullin=0)
-    device.set_dram_reset(1, 0)
-    device.mode_change_to = False
-    for tck, rank, name, fields in sequence:
-        words = encode_command(name, **fields)
-        device.execute(name, rank, words[0], words[1] if len(words) > 1 else 0, tck)
+    device = run_leaving_2x(sequence, timing)
     assert device.violations == [], device.violations
     assert device.refresh_debt(0, 904) == 1
     assert device.refresh_debt(0, 900 + 800) == 2
