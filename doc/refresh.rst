@@ -424,6 +424,15 @@ are in ``dv/tests/cases/refresh_seeds.json``.
      - The same with all-bank refresh for ``REF_TREFI`` 2,540 to 2,590, and
        for 1,370 to 1,400 (a 2x interval 35 to 50 tCK longer than
        ``T_RFC1``) with ``POSTPONE`` 1 or 2
+   * - ``leave_2x_revoked``
+     - Busy ranks in 2x mode with the reset timing set, ``REF_TREFI`` 2,600
+       to 2,640, ``POSTPONE`` 0 or 1, ``PULLIN`` 0 to 4 and all-bank or
+       same-bank refresh drawn for each of eight rounds, then ``MODE_2X``
+       cleared. Once a rank has paid its debt down and a due point has
+       passed, but before its MRW, ``MODE_2X`` is set again. Such a rank
+       keeps 2x mode and must write its MRW with every debt at most 0, and
+       no debt may pass ``POSTPONE`` + 1. The commit waits while a rank in 2x
+       mode has an MRW on offer. At least one round must catch a rank
    * - ``refresh_in_self_refresh_flagged``
      - A REFab on ``cmd_i`` to a rank in self-refresh, expected to stop the
        simulation on ``RefreshNoneInSelfRefresh``

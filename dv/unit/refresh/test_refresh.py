@@ -160,6 +160,9 @@ class StandIn:
         self.peak_over = {}
         # tCK at which the debt of a rank changing mode was first at most 0 at every index
         self.paid_down = {}
+        # Last cycle in which an MRW of the mode before a commit may still issue
+        self.old_mode_until = -1
+        self.offer_now = [None] * NUM_SC
 
     # Settings
     def cfg(self):
@@ -307,9 +310,11 @@ class StandIn:
                 self.hold_starts.append((sc, rank, self.cycle, debt, self.busy_before[sc][rank],
                                          bool(self.retired >> (2 * sc + rank) & 1)))
             self.holds[sc][rank] = held
+        self.offer_now[sc] = None
         if offer["valid"]:
             cmd = offer["cmd"]
             name = L.CMD_NAMES[cmd["cmd"]]
+            self.offer_now[sc] = name
             held = offer["rank_hold"] >> cmd["rank"] & 1
             self.offered[(sc, cmd["rank"])] = name
             if name in ("PRESB", "REFSB") and not held:
@@ -371,16 +376,19 @@ class StandIn:
             assert cmd["op"] >> 8 == 4, f"MRW to MR{cmd['op'] >> 8}"
             mode = int(bool(cmd["op"] & MR4_2X))
             assert cmd["op"] & 0xFF & ~MR4_2X == 0, f"MR4 operand {cmd['op'] & 0xFF:#x}"
-            assert mode == int(self.settings["mode_2x"]), "MRW of the wrong refresh mode"
+            assert mode == int(self.settings["mode_2x"]) or cycle <= self.old_mode_until, \
+                "MRW of the wrong refresh mode"
             if self.traffic:
                 debts = self.model.debts(sc, rank, tck + 3)
                 exiting = key in self.exiting
                 # Leaving 2x mode, a due point after the debt was paid down is carried over
                 carried = self.rank_mode[key] == 1 and mode == 0 and key in self.paid_down
+                assert exiting or mode != self.rank_mode[key] or max(debts) <= 0, \
+                    f"sc{sc} rank{rank}: MRW kept mode {mode} with debts {debts}"
                 assert exiting or carried or max(debts) <= 0, \
                     f"sc{sc} rank{rank}: mode written with debt {debts}"
                 # Pairing of the 2x counts, also for a rank that slept through the change
-                if self.rank_mode[key] and not self.setup:
+                if self.rank_mode[key] and not mode and not self.setup:
                     assert not any(self.parity[key]), \
                         f"sc{sc} rank{rank}: 2x mode left with odd refresh counts {self.parity[key]}"
                 self.model.new_mode(sc, rank, cycle, mode)
@@ -472,7 +480,8 @@ class StandIn:
             for rank in range(NUM_RANKS):
                 debts = self.model.debts(sc, rank, tck)
                 awake = (sc, rank) not in self.asleep and (sc, rank) not in self.exiting
-                changing = self.rank_mode[(sc, rank)] != int(self.settings["mode_2x"])
+                changing = self.rank_mode[(sc, rank)] != int(self.settings["mode_2x"]) or \
+                    self.cycle <= self.old_mode_until
                 if not (self.traffic and changing and awake):
                     self.paid_down.pop((sc, rank), None)
                 elif max(debts) <= 0:
@@ -1279,6 +1288,91 @@ async def leave_2x_near_rfc(dut):
                    pullin=(0, 5), same_bank=False, rounds=3)
 
 
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def leave_2x_revoked(dut):
+    """Rounds of busy ranks in 2x mode with the reset timing set and a commit of 1x mode, then
+    2x mode committed again once a rank has paid its debt down and a due point has passed, but
+    before its MRW. Such a rank writes its MRW with no debt left, since it keeps its mode and
+    nothing is carried. REF_TREFI, POSTPONE, PULLIN and all-bank or same-bank refresh are drawn
+    every round. A round in which no rank is caught in that state goes back to 2x mode once
+    every rank is in 1x mode, and at least one round must catch a rank."""
+    seed = SEEDS["leave_2x_revoked"]
+    rng = random.Random(seed)
+    rounds = 8
+
+    def draw():
+        return (rng.randrange(2600, 2641), rng.randrange(2), rng.randrange(5),
+                rng.random() < 0.5)
+
+    settings = draw()
+    bench = await start(dut, seed, t_refi=settings[0], postpone=settings[1], pullin=settings[2],
+                        mode_2x=True, same_bank=settings[3], limits=RESET_TIMING)
+    bench.act_rate = 0.5
+    caught = []
+    for step in range(rounds):
+        if step:
+            settings = draw()
+            bench.settings["same_bank"] = settings[3]
+            bench.checker.refresh["SAME_BANK"] = int(settings[3])
+            await new_refresh_settings(bench, *settings[:3])
+        interval = settings[0] // 2
+        await bench.run(rng.randrange(4 * interval, 8 * interval) // 4)
+
+        # Commit 1x mode
+        bench.settings["mode_2x"] = False
+        bench.checker.mode_changing = True
+        bench.apply()
+        first = len(bench.log)
+        window = []
+        for _ in range(12 * interval // 4):
+            await bench.run(1)
+            tck = 4 * bench.cycle
+            window = [key for key in sorted(bench.paid_down)
+                      if bench.rank_mode[key] and max(bench.model.debts(*key, tck)) >= 1]
+            # An MRW offered for 1x mode may still be granted after the commit, and the rank
+            # then takes the newly committed mode, not the one it wrote. The commit waits
+            # while a rank in 2x mode has an MRW on offer.
+            if any(bench.rank_mode[key] and bench.offered.get(key) == "MRW"
+                   for key in bench.rank_mode) or "MRW" in bench.offer_now:
+                window = []
+            if window or not any(bench.rank_mode.values()):
+                break
+        else:
+            raise AssertionError(f"round {step}: ranks {bench.rank_mode} not in 1x mode within "
+                                 f"12 intervals")
+
+        if not window:
+            dut._log.info("REF_TREFI %d POSTPONE %d PULLIN %d same-bank %d: no rank caught "
+                          "before its MRW", *settings)
+            await change_mode(bench, True, f"round {step} back to 2x")
+            continue
+
+        # Commit 2x mode again
+        bench.settings["mode_2x"] = True
+        bench.old_mode_until = bench.cycle + 3
+        bench.apply()
+        revoked = bench.cycle
+
+        def written(key):
+            return [entry for entry in bench.log[first:]
+                    if entry[1:3] == key and entry[3] == "MRW"]
+
+        await bench.until(lambda: all(bench.rank_mode.values()) and
+                          all(written(key) for key in window), 8 * interval // 4,
+                          f"round {step}: MRW of the ranks {window}")
+        kept = [key for key in window if written(key)[0][0] > bench.old_mode_until]
+        caught += kept
+        dut._log.info("REF_TREFI %d POSTPONE %d PULLIN %d same-bank %d: ranks %s caught at "
+                      "cycle %d, %s kept 2x mode", *settings, window, revoked, kept)
+        await bench.run(2 * interval // 4)
+        bench.checker.mode_changing = False
+        bench.checker.refresh["MODE_2X"] = 1
+        bench.checker.refresh["SAME_BANK"] = int(settings[3])
+    await bench.run(settings[0] // 4)
+    assert caught, f"no rank kept 2x mode at its MRW after paying down and a due point, " \
+                   f"in {rounds} rounds"
+
+
 @cocotb.test(timeout_time=1, timeout_unit="ms")
 async def refresh_in_self_refresh_flagged(dut):
     """A REFab on cmd_i to a rank in self-refresh trips the refresh assertion."""
@@ -1307,6 +1401,7 @@ GROUPS = {
     "limits": ["postpone_lowered"],
     "leave_2x": ["leave_2x_all_bank", "leave_2x_same_bank"],
     "leave_2x_rates": ["leave_2x_shorter", "leave_2x_near_rfc"],
+    "leave_2x_revoked": ["leave_2x_revoked"],
 }
 
 
