@@ -102,8 +102,8 @@ module lmb_refresh_rank
   always_comb begin
     pair_offer = '0;
     pair_offer.valid = 1'b1;
-    if (mode_q && (&parity_i)) pair_offer.cmd = CMD_REFAB;
-    else if (mode_q && (|parity_i)) begin
+    if (mode_q && !ref_2x_i && (&parity_i)) pair_offer.cmd = CMD_REFAB;
+    else if (mode_q && !ref_2x_i && (|parity_i)) begin
       pair_offer.cmd = CMD_REFSB;
       pair_offer.ba  = odd_index;
     end else pair_offer.cmd = CMD_MRW;
@@ -311,7 +311,8 @@ module lmb_refresh_rank
 
       if (took_refsb) turn_q <= offer_q.ba + 1'b1;
 
-      if (took_mrw) mode_q <= ref_2x_i;
+      // The mode written, which a commit in the cycle of the grant may already contradict
+      if (took_mrw) mode_q <= offer_q.op[MR_REFRESH_2X_BIT];
 
       if (out_now) out_q <= 1'b1;
       else if (state_d == RANK_RUN) out_q <= 1'b0;
