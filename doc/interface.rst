@@ -907,10 +907,9 @@ A rank that enters 2x mode has no extra refreshes. A due point that passes
 before its MRW sends it back to step 2.
 
 A commit that restores the rank's own mode before its MRW does not end the
-change at once. The rank still pays its debt, gets the extra refreshes of step
-3 when it is in 2x mode and some 2x count is odd, and then an MRW of its own
-mode, which comes with every debt at most 0 and, like any MRW of MR4, starts
-the rank's next interval.
+change at once. The rank still pays its debt and then gets an MRW of its own
+mode, with no extra refreshes, which comes with every debt at most 0 and, like
+any MRW of MR4, starts the rank's next interval.
 
 From the commit until every awake rank of the sub-channel has had its MRW,
 ``T_RFC`` is the larger of ``T_RFC1`` and ``T_RFC2``. The commit completes

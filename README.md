@@ -318,7 +318,7 @@ built or a weakness that was found, with its reason.
 | Reduced-size starvation test in make regress only | `test_mend_sched` meeting_marks runs the one-bank rounds with T_RCD 80 above T_RAS 71 and water marks 8 and 8 under each page policy on seeds 1 to 3 at full size. `test_reduced_marks` runs the same rounds on the 8-slot lmb_top of `make synth-gate` under each policy, with marks 11 and 16 (seeds 1 to 3) and with the reset marks 8 and 24 (seeds 4 to 6). Its model took 373 CPU s to build with an empty compiler cache, so it runs in `make regress` only and `make ci` does not run it. Every mark pair of a top-level starvation test acts as 8 and 8. Marks that leave a gap, crossing marks and a high mark of 0 have no top-level starvation test at either size. The rounds end at the last response, and a write completes at admission, so writes still in their slots then are not followed to the bus. The idle-timeout case uses 32 memory cycles, above T_RCD; an idle time below T_RCD is tried only in the scheduler unit tests. |
 | Only an all-zero head word is fill | A head word of type 0 with any other bit set is not fill but a packet fault (`ERR_PKT_FAULT`), and the decoder discards its class's stream up to the next marked head, as the interface specification (Packets, Errors) states. A host that sends type 0 with stray bits as fill loses the rest of that flit's packets of the class. |
 | Device model near a due point at a change of the refresh mode | When an extra refresh or the MRW of an awake rank leaving 2x mode comes within 16 tCK of a due point, the device model of the testbench cannot tell whether the block counted that point before the command, so it keeps both debts and flags only when both break a limit. The 16 tCK is the block's issue delay, not a figure of the interface specification. A carry that the block makes one too small stays within `POSTPONE` + 1 under load and is caught only if a later pull-in shows it. The model accepts any MRW after SRX that changes the rank's refresh mode and leaves the check that a commit changed `REF_CTRL.MODE_2X` to the tests (`test_mend` sleep_through_1x checks the operand). |
-| A commit that restores the refresh mode during a change | A rank whose committed mode returns to its own before its MRW still pays its debt, gets the extra refreshes of step 3 when its 2x counts are odd, which pay nothing, and an MRW of its own mode that starts its next interval, as the interface specification (Refresh mode) states. The device model of the top-level testbench ignores an MRW that keeps the mode and counts such an extra REFab as paying, so its count and the block's part after such a commit. Only the refresh unit test reaches this case. |
+| A commit that restores the refresh mode during a change | A rank whose committed mode returns to its own before its MRW pays its debt and gets an MRW of its own mode, which starts its next interval, as the interface specification (Refresh mode) states. The device model of the top-level testbench ignores an MRW that keeps the mode, so its due points and the block's part after such a commit, and only the refresh unit test (`test_refresh` leave_2x_revoked) runs the case. When the commit falls in the cycle in which the MRW of the first change is granted, the rank records the mode it wrote, but the interval it starts and the carry of its debt follow the committed mode until its next MRW, which comes at once. The unit test steps around that cycle, so no test reaches it. |
 | lmb_admit alone misses the memory clock at full size | `make synth SYNTH_TOPS=lmb_admit` at full size gives -107.4 ps at the slow corner on 256 endpoints from `u_tags/pend_o` to `u_slots/rwait_q`, both on the source copy of 2026-12-23 03:59:01 UTC, whose `lmb_admit` is that of this version (93,997 cells), and on a copy of the sources of 29b1ef0, before the scrub-hold change (93,969 cells), neither with the crossing bounds. In the whole-design `make synth` of 5362aba the same paths have +98.3 ps, and the layout of lmb_admit at its layout size (16 slots, source copy of 2026-12-23 06:45:59 UTC) has +57.0 ps (Physical design). The read-wait adder tree of a new slot is the deepest path of the memory clock. |
 | Two-core CI time not measured for this version | The `.ci/run` of commit 08bd5fd took 1,715 s with 10,991 CPU s in `make ci` on eight cores shared with layout steps at a load of 7 to 11, against 13,304 CPU s for the version before it at a load of 12 to 20. Were 10,991 CPU s the cost of a run alone, two cores would need about 5,500 s, below the 7,000 s that CI has there, but no run of this version was held to two cores. An earlier version with 5,316 CPU s took 2,667 s on two cores. |
 | One burst chain at a time | A pick that issues beside a running chain does not start a chain of its own, and when a maintenance offer is granted and the chain may use only the offer's slot, no column issues in that cycle. The cover property `c_column_waits_for_offer` of the issue stage marks that cycle. The scheduler unit test `test_column_waits_for_offer` reaches it (10 hits in the coverage of `make ci`) with T_PPD raised to 10, and checks that the waiting read's bursts all issue in order. |
