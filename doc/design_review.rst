@@ -1069,8 +1069,8 @@ extra refreshes and MRW, carrying a debt owed at the MRW into 1x mode
 that rule and the RTL of ``lmb_refresh_rank`` and ``lmb_refresh_sc``, partly
 by reading and partly in runs of the refresh unit with a scratch stand-in
 that uses the reset timing set and grants a cycle late as the scheduler does.
-That stand-in is not one of the project's tests. M5 found a fault in the
-first form of the change, which is fixed. M2 and M3 hold before and after
+That stand-in is not one of the project's tests. M5 found faults in the
+first form of the change, which are fixed. M2 and M3 hold before and after
 the change and are listed as known issues. M4 and M6 are now stated in the
 interface specification.
 
@@ -1124,9 +1124,14 @@ interface specification.
        with ``POSTPONE`` 0.
      - refresh limit, medium
      - The rank pays only once while it is leaving 2x mode, so an MRW that
-       keeps the mode comes with every debt at most 0. The interface
-       specification states the case.
-     - ``dv/unit/refresh`` ``test_refresh`` leave_2x_revoked
+       keeps the mode comes with every debt at most 0. Its test then found
+       that such a rank still got the unpaid extra refreshes, which pulled
+       its debt past the pull-in limit, so they now come only while the rank
+       leaves 2x mode. A commit in the cycle of the MRW's grant made the rank
+       record the committed mode instead of the one written, which it now
+       takes from the MRW. The interface specification states the case.
+     - ``dv/unit/refresh`` ``test_refresh`` leave_2x_revoked, except the
+       commit in the cycle of the grant (listed in the README)
    * - M6. ZQ calibration falls due while a rank changes mode. The Start or
        Latch waits for the whole change.
      - specification gap, low

@@ -400,7 +400,9 @@ slack below is somewhat pessimistic against a speed mapping.
 
 The figures below are those of ``make synth`` (``SYNTH_TOPS`` at its
 default, ``lmb_top``) on a source copy taken at 2026-12-23 08:38:52 UTC
-(commit 5362aba), whose RTL is that of this version. Yosys took 58 minutes
+(commit 5362aba), whose RTL is that of this version except ``lmb_refresh``,
+which changed after it in the single payment of debt when a rank leaves 2x
+mode (its layout of this version is in `Layout results`_). Yosys took 58 minutes
 and peaked at 6.9 GB, and the whole target 86 minutes at a peak of 8.3 GB
 (``/usr/bin/time``), of which 1,111 s were the electrical repair, on a
 machine shared with layouts. Every clock is met at both corners, and no
@@ -576,7 +578,7 @@ comes from the flow's synthesis in its layout (source copy of 2026-12-23
 06:45:59 UTC). All four hold the RTL of this version. The counts at full
 size are the synthesized cells of each block inside ``lmb_top`` in `Whole
 design`_, from the copy of 2026-12-23 08:38:52 UTC, which holds the RTL of
-this version.
+this version except that of ``lmb_refresh``.
 
 .. list-table::
    :header-rows: 1

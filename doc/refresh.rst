@@ -462,7 +462,8 @@ Results
        register (the level register of a sub-channel). Worst hold slack
        +3.1 ps at the fast corner, from ``rst_ni`` to a reset pin
    * - ``make synth`` of ``lmb_top``, slow corner, before layout, source copy
-       of 2026-12-23 08:38:52 UTC (commit 5362aba, RTL of this version)
+       of 2026-12-23 08:38:52 UTC (commit 5362aba, before the single payment
+       of debt in a change out of 2x mode)
        (Physical design, Whole design)
      - 12,585 cells in the block and no failing endpoint. The worst setup
        path ending in the block has +394.3 ps, from the offer of rank 0

@@ -457,7 +457,7 @@ Synthesis
 ---------
 
 In ``make synth`` of ``lmb_top`` on the copy of 2026-12-23 08:38:52 UTC
-(Physical design, Whole design), which holds the RTL of this version, the
+(Physical design, Whole design), which holds the ``lmb_timing`` RTL of this version, the
 block is 318,450 cells, and no endpoint in it fails at the slow corner. The
 worst setup path ending in it has +628.4 ps, from the settings of the
 reconfiguration sequencer (``mem_cfg_o`` of ``lmb_cfg_seq``) into

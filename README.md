@@ -124,7 +124,7 @@ on the copy named in the row.
 | Random 64-byte reads with the PHY read delay at the bound of the PHY ports (114 memory cycles at CL 36), data-bus occupancy, lower sub-channel | 53.1% (sub-channel 1: 56.1%) | none | `make test`, `dv/top/test_phy_delay.py` longest_delay_read_bandwidth |
 | Timing-set commit under full random-read load, memory cycles (upper bound of the specification's count) | 218 (window 182) | within 1,000 | `make test`, `dv/top/test_reconfig.py` commit_latency |
 | RTL line and branch coverage, whole suite of CI | 99.2% of lines and 99.5% of branches. Every unit is at 93.4% of lines and 96.6% of branches or more, and every cover point of the test plan and every RTL cover property is hit (`c_drain_meets` of `lmb_sched_cand` 1,261 times) | at least 90% | `make ci` (`make test`, then `make coverage`, Coverage) |
-| Whole design at the slow corner before layout, worst setup slack, ps (source copy of 2026-12-23 08:38:52 UTC, commit 5362aba, RTL of this version) | memory clock +98.3 (worst path inside lmb_admit), link clock +305.3, register clock +222.1. No endpoint fails, hold is positive at both corners (smallest +3.1 at BC), and the netlist has 1,641,168 cells. Every crossing path meets its bound (smallest slack +576.5, memory to link clock, 0 of 9,202 endpoints failing) | 0 or more | `make synth` (Physical design, Whole design) |
+| Whole design at the slow corner before layout, worst setup slack, ps (source copy of 2026-12-23 08:38:52 UTC, commit 5362aba, RTL of this version except lmb_refresh, see Known issues) | memory clock +98.3 (worst path inside lmb_admit), link clock +305.3, register clock +222.1. No endpoint fails, hold is positive at both corners (smallest +3.1 at BC), and the netlist has 1,641,168 cells. Every crossing path meets its bound (smallest slack +576.5, memory to link clock, 0 of 9,202 endpoints failing) | 0 or more | `make synth` (Physical design, Whole design) |
 
 ## Layout
 
@@ -245,7 +245,7 @@ built or a weakness that was found, with its reason.
 
 | Item | Reason |
 |---|---|
-| Whole design timed before layout only | `make synth` of the source copy of 2026-12-23 08:38:52 UTC (commit 5362aba, RTL of this version, hierarchy kept, area script, timed after the flow's electrical repair) meets all three clocks at the slow corner with +98.3 ps on the memory clock, the smallest margin, on a path inside lmb_admit, and every crossing path within its bound (Physical design, Whole design). The netlist is not sized for speed, wires are estimated from wire-load models, and no layout of the whole design exists, so the margin after placement and routing is not known. |
+| Whole design timed before layout only | `make synth` of the source copy of 2026-12-23 08:38:52 UTC (commit 5362aba, RTL of this version except lmb_refresh, whose single payment of debt in a change out of 2x mode came after it and whose layout of this version is clean, hierarchy kept, area script, timed after the flow's electrical repair) meets all three clocks at the slow corner with +98.3 ps on the memory clock, the smallest margin, on a path inside lmb_admit, and every crossing path within its bound (Physical design, Whole design). The netlist is not sized for speed, wires are estimated from wire-load models, and no layout of the whole design exists, so the margin after placement and routing is not known. |
 | Whole design maps only with the ABC area script | With the speed script and a flattened design the final mapping of the whole design did not finish, so `syn/config.mk` keeps the hierarchy and uses the area script. The slack figures are thus of a netlist not sized for speed. |
 | Area | The whole design is 1,641,168 cells in `make synth` of the copy of 2026-12-23 08:38:52 UTC (lmb_sched 396,242, lmb_queues 394,046, lmb_timing 318,450, lmb_rdret 155,703). lmb_sched grew by 78,870 cells with its mends (kept rows and water-mark rules) against the copy of 2026-12-23 02:36:28 UTC; the growth was not broken down further. Past 40,000 cells, layout runs at reduced sizes, and `lmb_pktdec` and `lmb_rdret` in parts (Physical design, Layout). |
 | Maintenance commands wait for the yield | The offers of lmb_refresh are registered, and the scheduler grants an offer only once the yield it registered from the previous cycle's offer keeps requests off the rank. A refresh, precharge, mode write, ZQ command, PDE or SRE whose offer is shown when its command becomes permitted is therefore on `cmd_o` one memory cycle after the first cycle in which the DDR5 timing allows it, or two when its rank has a command on `cmd_o` in that cycle, that is two or three cycles after `timing_ok_i` first permits it. PDX and SRX need no yield and issue in the first allowed cycle. `dv/unit/sched/test_maint_delay.py` (`make test` of the `.ci/run` of commit 730cb82, where both nodes print the same figures) measured this against the DDR5 checker of `dv/common` under host traffic with power-down, ZQ calibration, retirements and a refresh-mode change. Of 461 commands whose offer was shown from the cycle it was made, 417 took one cycle, 29 PREsb and REFsb took two behind a command to another bank index of their rank, and the 15 PDX and SRX none (Command scheduler, Results). |
@@ -304,7 +304,7 @@ built or a weakness that was found, with its reason.
 | Read return layout node leaves out the link rate | `test_rdret_layout` runs every read return case but `link_throughput`, because one sub-channel cannot fill the link. The rdret nodes run explicit case lists, so a new case must be added to them to run. |
 | A new build folder starts with an empty compiler cache | Each `BUILD` folder holds its own ccache, so the first run on a new folder builds every model from scratch, like a clean clone. Two folders can share one cache by setting `CCACHE_DIR`, since ccache may be used by several runs at once. |
 | Reduced layouts miss full-size fan-out | At layout size a limit bit of `lmb_timing` drives 16 bank trackers instead of 64, so a reduced layout does not show every full-size path. |
-| Gate-level test and X check at reduced size only | Both checks ran only on the reduced lmb_top netlist of `make synth-gate` (874,075 cells from the source copy of 2026-12-22 00:52:45 UTC, which predates the backlog RAM and RESET_n release of `lmb_phyif`, the ECC events of `lmb_rdret` and `lmb_cfg`, the held-data crossing's reset rules and the write-data queue of `lmb_wdata`, with 8 slots, 16 read tags and 8 initialization entries, ports and address map unchanged), with `GATE_MEMORY_GB=16`. `make gls` passes `random_data` there in Icarus, which brings the block up and checks 500 random reads and writes of 32 to 256 bytes against the reference model in 7,307 ns simulated. The compile (`make gls-compile`) took 84 s and 89 CPU s at a peak of 10.6 GB, the run 2,151 s and 2,144 CPU s at 3.9 GB, within the 3,600 s of `GATE_TIMEOUT`, and the shorter `short_data` passes in 933 s. `make gls-selftest` passes, so with one response data bit tied in a copy of the netlist `make gls` fails on scoreboard errors. `make xcheck` passes there too (155 control output bits X before reset and all known after it, compile 81 s at 10.6 GB and run 175 s at 3.9 GB), and `make xcheck-selftest` passes. These runs compiled the platform's cell models. Neither check has run on a full-size netlist of `make synth`, of which one of this version exists (1,641,168 cells, source copy of 2026-12-23 08:38:52 UTC). With the platform's models Icarus would need about 19 GB to compile it. Icarus now compiles the cell models that `dv/gate/lmb_cell_models.py` rewrites (timing views dropped, combinational cells as UDPs, each cell compared with the platform's by `make gate-cells`), which cut the compile peak of five unit netlists to 38 to 47 % and the run peak to 33 to 39 % (`make gls-compile` with and without `GATE_CELLS=platform`, Physical design, Cost of the simulation). `lmb_wdata` is of the RTL of commit cd63dfa, which differs from this version in assertions only, `lmb_refresh` of the sources before its last three changes (the offer choice, the retirement wake and exit pairing, and the single payment of debt when an awake rank leaves 2x mode), and the other three of the sources before the read return split and the ECC count changes. From these shares the full netlist is predicted at 7.2 to 8.9 GB to compile and 2.3 to 2.7 GB to run, within `GATE_MEMORY_GB` (12 GB), and the reduced one at 4.0 to 5.0 GB and 1.3 to 1.5 GB. No lmb_top netlist has been compiled with the rewritten models yet, and none of the mended sources exists, so the gate-level test and X check of lmb_top still rest on the platform's models, and `make gls-selftest` and `make xcheck-selftest` have not run on this version. Their planted faults name `rsp_flit_o` of `lmb_rdret_packer` and `dram_reset_n_o` of `lmb_phyif_init`, which the RTL of this version still has. On the `lmb_refresh` netlist of the sources before its offer-choice change, five unit tests pass in Icarus with either form, each at the same simulated time. Verilator needs about 24 GB for even the reduced netlist, so `make gls` runs lmb_top in Icarus (`GLS_SIM`). Both targets take the netlist of `make synth` unless `NETLIST` names the reduced one. |
+| Gate-level test and X check at reduced size only | Both checks ran only on the reduced lmb_top netlist of `make synth-gate` (874,075 cells from the source copy of 2026-12-22 00:52:45 UTC, which predates the backlog RAM and RESET_n release of `lmb_phyif`, the ECC events of `lmb_rdret` and `lmb_cfg`, the held-data crossing's reset rules and the write-data queue of `lmb_wdata`, with 8 slots, 16 read tags and 8 initialization entries, ports and address map unchanged), with `GATE_MEMORY_GB=16`. `make gls` passes `random_data` there in Icarus, which brings the block up and checks 500 random reads and writes of 32 to 256 bytes against the reference model in 7,307 ns simulated. The compile (`make gls-compile`) took 84 s and 89 CPU s at a peak of 10.6 GB, the run 2,151 s and 2,144 CPU s at 3.9 GB, within the 3,600 s of `GATE_TIMEOUT`, and the shorter `short_data` passes in 933 s. `make gls-selftest` passes, so with one response data bit tied in a copy of the netlist `make gls` fails on scoreboard errors. `make xcheck` passes there too (155 control output bits X before reset and all known after it, compile 81 s at 10.6 GB and run 175 s at 3.9 GB), and `make xcheck-selftest` passes. These runs compiled the platform's cell models. Neither check has run on a full-size netlist of `make synth`, of which one exists whose RTL is that of this version except lmb_refresh (1,641,168 cells, source copy of 2026-12-23 08:38:52 UTC). With the platform's models Icarus would need about 19 GB to compile it. Icarus now compiles the cell models that `dv/gate/lmb_cell_models.py` rewrites (timing views dropped, combinational cells as UDPs, each cell compared with the platform's by `make gate-cells`), which cut the compile peak of five unit netlists to 38 to 47 % and the run peak to 33 to 39 % (`make gls-compile` with and without `GATE_CELLS=platform`, Physical design, Cost of the simulation). `lmb_wdata` is of the RTL of commit cd63dfa, which differs from this version in assertions only, `lmb_refresh` of the sources before its last three changes (the offer choice, the retirement wake and exit pairing, and the single payment of debt when an awake rank leaves 2x mode), and the other three of the sources before the read return split and the ECC count changes. From these shares the full netlist is predicted at 7.2 to 8.9 GB to compile and 2.3 to 2.7 GB to run, within `GATE_MEMORY_GB` (12 GB), and the reduced one at 4.0 to 5.0 GB and 1.3 to 1.5 GB. No lmb_top netlist has been compiled with the rewritten models yet, and none of the mended sources exists, so the gate-level test and X check of lmb_top still rest on the platform's models, and `make gls-selftest` and `make xcheck-selftest` have not run on this version. Their planted faults name `rsp_flit_o` of `lmb_rdret_packer` and `dram_reset_n_o` of `lmb_phyif_init`, which the RTL of this version still has. On the `lmb_refresh` netlist of the sources before its offer-choice change, five unit tests pass in Icarus with either form, each at the same simulated time. Verilator needs about 24 GB for even the reduced netlist, so `make gls` runs lmb_top in Icarus (`GLS_SIM`). Both targets take the netlist of `make synth` unless `NETLIST` names the reduced one. |
 | Gate-level checks are functional only | Both simulators ignore the delays of the ASAP7 cell models, and an X reported by `make xcheck` must be traced to its flop, because a gate passes an X that its other inputs would mask. `make xcheck` samples the outputs from 16 memory cycles after reset, so a flop without reset that is loaded with known values before then is not found. In `make xcheck-selftest` the X on `dram_reset_n_o` lasted only three checked cycles. Icarus runs the rewritten cell models, which `make gate-cells` holds to the platform's on every input of 0, 1, x and z of a combinational cell and on 20,000 random steps of a sequential one. A cell turned into a UDP settles in fewer evaluation steps than its gates, which could change a capture only where a clock passes through a cell, and no clock does in the netlists of this version. |
 | Unused PHY write beats not checked for X at gate level | The top-level testbench reads only the enabled and unmasked beats of `phy_wr_data_o` and `phy_wr_mask_o`, because the DRAM model stores nothing else, so in the Icarus run of `make gls` an unknown bit in an unused or masked beat is not reported. An unknown bit in a beat that is used fails the test. |
 | Copy request number not proved against wrap | The request for the committed copy carries a 4-bit number, and the sequencer loads only the image that answers its latest request. That a stale image is at most a few requests old, far from a wrap of the number, is argued from the crossing and not proved, because the proof sees the sequencer alone with free image numbers. |
