@@ -446,12 +446,12 @@ Results
 
    * - Run
      - Result
-   * - ``dv/unit/refresh`` (six test groups and the flagged case), in the
-       ``make test`` of the ``.ci/run`` of commit 730cb82
+   * - ``dv/unit/refresh`` (nine test groups and the flagged case), in the
+       ``make test`` of the ``.ci/run`` of commit 4dbeb76
      - All pass
    * - Line and branch coverage in the ``make ci`` of the same run
        (``make coverage`` on the runs of ``make test``)
-     - 113 of 114 lines (99.1%) and 137 of 138 branches (99.3%). Not reached:
+     - 113 of 114 lines (99.1%) and 141 of 142 branches (99.3%). Not reached:
        a ZQCal Start that falls due while no refresh has room, and the
        saturation of the debt
    * - ``make pnr PNR_TOPS=lmb_refresh``, full size, source copy of
@@ -476,6 +476,6 @@ Results
        sub-channel 0, and the worst through the offer choice +224.0 ps, from
        ``timing_ok_i`` to ``maint_o``
 
-Commit 730cb82 holds the ``lmb_refresh`` RTL and unit tests of this version,
+Commit 4dbeb76 holds the ``lmb_refresh`` RTL and unit tests of this version,
 and the source copy of the layout holds its RTL. The two synthesis rows are
 of earlier RTL.
