@@ -573,7 +573,7 @@ units are not those of this version. ``lmb_sched``, ``lmb_refresh``,
 source copy of 2026-12-23 04:47:48 UTC (`Timing of the parts before
 placement`_), and those of ``lmb_cfg`` and ``lmb_refresh`` come from the
 flow's synthesis in their layouts of `Layout results`_ (source
-copies of 2026-12-23 03:54:13 and 17:31:13 UTC). The count of ``lmb_admit``
+copies of 2026-12-23 03:54:13 and 18:11:08 UTC). The count of ``lmb_admit``
 comes from the flow's synthesis in its layout (source copy of 2026-12-23
 06:45:59 UTC). All four hold the RTL of this version. The counts at full
 size are the synthesized cells of each block inside ``lmb_top`` in `Whole
@@ -631,7 +631,7 @@ this version except that of ``lmb_refresh``.
    * - ``lmb_refresh``
      - 12,585
      - none
-     - 13,152
+     - 12,952
 
 The write-data crossing of the queues is narrowed to 256 bits, because its
 two 512-bit FIFOs alone hold 24,000 of the 61,092 cells that the other three
@@ -1111,20 +1111,20 @@ folder holds them only until it is removed.
      - 2026-12-21 23:21:50 UTC
    * - ``lmb_refresh``
      - full
-     - 15,521
+     - 15,367
      - 0
-     - 1,532
-     - 14,713
+     - 1,509
+     - 14,571
      - 0
      - 0
      - ``clk_mem_i``
-     - 23.6
-     - 403.1
-     - 3.8
-     - 3.1
+     - 57.6
+     - 433.1
+     - 5.0
+     - 4.4
      - none
      - none
-     - 2026-12-23 17:31:13 UTC
+     - 2026-12-23 18:11:08 UTC
    * - ``lmb_pktdec_rd``, part of ``lmb_pktdec``
      - READ_LANES=2
      - 25,629
@@ -1281,7 +1281,7 @@ of ``lmb_sched``, ``lmb_timing``, ``lmb_admit`` and ``lmb_phyif`` (copies of
 threads (``make pnr NUM_CORES=6``), the earlier ones two.
 
 Five rows are of this version and carry the crossing bounds: ``lmb_refresh``
-(source copy of 2026-12-23 17:31:13 UTC), ``lmb_cfg`` (03:54:13 UTC), and
+(source copy of 2026-12-23 18:11:08 UTC), ``lmb_cfg`` (03:54:13 UTC), and
 ``lmb_sched``, ``lmb_admit`` and ``lmb_queues`` (06:45:57 to 06:46:01 UTC).
 These copies differ from this version in the wording of a comment at most.
 The last three were run in two steps. The flow went up to global routing
@@ -1510,18 +1510,17 @@ failing paths already run from a register straight into the macro, and
 their required delay comes from the clock tree and the macro's hold time, so
 no change in the RTL removes it.
 
-``lmb_refresh`` was laid out at full size (13,152 cells from synthesis) on the
-source copy of 2026-12-23 17:31:13 UTC in 17 minutes with six flow threads, at
-a peak of 7.5 GB (``/usr/bin/time`` of ``make pnr``), beside simulations of
-the test suite. Every net is routed, the router left no DRC violation, and
-setup and hold hold at both corners. The unit has one clock and no crossing.
-The worst setup path (+23.6 ps at WC) runs from ``timing_ok_i`` to
-``maint_o``, port to port, so it holds both port delays of 30 %, and the worst
-that ends in a register runs from the same input into the level register of a
-sub-channel (+47.1 ps). The worst path between two registers has +210.8 ps, in
-the quiet counter of a sub-channel. The worst hold path (+3.1 ps at BC) runs
-from ``rst_ni`` to a reset pin of the debt register, the worst on a data pin
-has +11.9 ps.
+``lmb_refresh`` was laid out at full size (12,952 cells from synthesis) on the
+source copy of 2026-12-23 18:11:08 UTC in 31 minutes with four flow threads,
+at a peak of 6.6 GB (``/usr/bin/time`` of ``make pnr``), beside a ``.ci/run``.
+Every net is routed, the router left no DRC violation, and setup and hold hold
+at both corners. The unit has one clock and no crossing. The worst setup path
+(+57.6 ps at WC) runs from ``cmd_i`` into the data-due counter (``quiet_q``)
+of a sub-channel, and the worst from port to port (+93.1 ps) from
+``timing_ok_i`` to ``maint_o``, so it holds both port delays of 30 %. The
+worst path between two registers has +163.6 ps, in the same counter. The worst
+hold path (+4.4 ps at BC) runs from ``rst_ni`` to a reset pin of the due-point
+counter, and the worst on a data pin has +11.5 ps.
 
 ``lmb_cfg`` was laid out at its layout size (one sub-channel, 16 slots and
 eight initialization entries, 45,900 cells from synthesis) on the source copy

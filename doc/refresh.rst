@@ -455,12 +455,12 @@ Results
        a ZQCal Start that falls due while no refresh has room, and the
        saturation of the debt
    * - ``make pnr PNR_TOPS=lmb_refresh``, full size, source copy of
-       2026-12-23 17:31:13 UTC (Physical design, Layout results)
-     - 13,152 cells from synthesis and 15,521 after layout, every net routed,
-       no DRC violation. Worst setup slack +23.6 ps at the slow corner, from
-       ``timing_ok_i`` to ``maint_o``, port to port, and +47.1 ps into a
-       register (the level register of a sub-channel). Worst hold slack
-       +3.1 ps at the fast corner, from ``rst_ni`` to a reset pin
+       2026-12-23 18:11:08 UTC (Physical design, Layout results)
+     - 12,952 cells from synthesis and 15,367 after layout, every net routed,
+       no DRC violation. Worst setup slack +57.6 ps at the slow corner, from
+       ``cmd_i`` into the data-due counter of a sub-channel, and +93.1 ps
+       from port to port (``timing_ok_i`` to ``maint_o``). Worst hold slack
+       +4.4 ps at the fast corner, from ``rst_ni`` to a reset pin
    * - ``make synth`` of ``lmb_top``, slow corner, before layout, source copy
        of 2026-12-23 08:38:52 UTC (commit 5362aba, before the single payment
        of debt in a change out of 2x mode)

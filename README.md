@@ -288,7 +288,7 @@ built or a weakness that was found, with its reason.
 | Murphi models are cut down | The link model runs with traffic without end, so sequence numbers and credit counts wrap, and with one flit in flight per direction, one lost or corrupted flit and one reset it checks every invariant, assertion and liveness property. With two flits in flight it is checked with one reset, no lost or corrupted flit and no liveness, because with a fault it ran out of 4 GB and its liveness pass would need far more than 30 minutes (Link protocol model, Runs). Three flits in flight, more than one fault or reset, the two credit classes of the block and the count of the replay timer are left out, and the runs rest on reductions that the document gives. The hazard model leaves out IDs, errors, several blocks and the second sub-channel (Link protocol model and Hazard model of admission). |
 | Planted fault M009 waived | The reset value of free `lmb_queues_wrq` entries can be seen only across the queues and the scheduler, which masks invalid entries, so no test can see it, and an eqy proof on earlier sources did not finish. It is the only waiver. |
 | Admission proofs of the planted faults are long | The eqy proofs of M010, M012 and M013 are single ABC runs (170 to 230 CPU s each in the `make mutants-ci` of the `.ci/run` of commit 4dbeb76). Their limit is 30 minutes of CPU time per process, so a busy machine slows them but cannot stop them, with four hours of wall time as a backstop. |
-| Layouts: five of this version, one failing hold | `make pnr` laid out on the sources of this version `lmb_refresh` at full size and `lmb_sched`, `lmb_admit`, `lmb_queues` and `lmb_cfg` at their layout sizes, with the crossing bounds (Physical design, Layout results). The detailed routes ran one at a time, and the steps before them partly side by side. The first three end with every net routed, no DRC violation and positive slack at both corners: setup at WC +23.6, +92.8 and +57.0 ps, hold at BC +3.1, +6.9 and +2.6 ps. `lmb_cfg` (one sub-channel, 16 slots, eight initialization entries, source copy of 2026-12-23 03:54:13 UTC, its detailed routing stopped once and run again from the same global route) has every net routed, no DRC violation, setup met on its three clocks (+6.5 ps at WC on the APB read mux, port to port) and every crossing within its bound, but 11 reset pins of the settings register of its sequencer fail removal at BC by up to 3.2 ps (five of them at WC by up to 1.2 ps), all reached from `rst_mem_ni`. `make hold-drift` gives them +6.2 ps at worst on the estimates of global routing, where the flow last repairs hold, and each has more than 1,200 ps of setup slack, so a hold margin like that of `lmb_link` would cover them; no layout has tried it. `lmb_queues` (one sub-channel, 8 slots, two bank groups, 256-bit write data, source copy of 2026-12-23 06:46:01 UTC, its RTL unchanged since its earlier layout) was laid out again with the crossing bounds: clean at both corners (setup +366.0 ps at WC, hold +1.8 ps at BC on the removal check of a reset), the same slack within each clock as before. The layouts of `lmb_timing`, the two parts of `lmb_pktdec`, `lmb_rdret_mem`, `lmb_link` and `lmb_phyif` are of earlier sources and predate the crossing bounds. The RTL of all but `lmb_phyif` is that of this version, and `lmb_phyif` changed after its layout (RESET_n released before an MRW or MPC entry). Of these, `lmb_pktdec_wr` has +0.1 ps of hold at BC and `lmb_rdret_mem` +1.5 ps, both on the removal check of a reset, and `lmb_pktdec_wr` +39.0 ps of setup at WC on the ring position of its aligner. `lmb_link` at full size (two layouts) has every net routed and no DRC violation, but 62 endpoints fail hold at BC, worst by 39.0 ps, all of them write data pins of four read buffer macros fed from one receive register, which the flow's last hold repair (after global routing) saw passing. `make hold-drift` found that no endpoint lost more than 44.2 ps from the global-route estimate to the extraction, and `syn/config.mk` now repairs its hold to 50 ps, which a trial through global routing predicts at +14.4 ps after routing; no third layout has run. `lmb_phyif` (three layouts) stands at its first: every net routed, no DRC violation, setup +182.2 ps at WC, but one hold path at BC failing by 3.8 ps into a write data pin of a backlog macro. Its third layout, with the hold margin of 50 ps, stopped in clock tree synthesis at the flow's limit on inserted hold buffers (4,463 buffers, worst hold +14.3 ps). These two are listed misses after two attempts each, with the best figures above. `lmb_rdret_link` has not been laid out, and `lmb_wdata` has no finished layout (see its own line). |
+| Layouts: five of this version, one failing hold | `make pnr` laid out on the sources of this version `lmb_refresh` at full size and `lmb_sched`, `lmb_admit`, `lmb_queues` and `lmb_cfg` at their layout sizes, with the crossing bounds (Physical design, Layout results). The detailed routes ran one at a time, and the steps before them partly side by side. The first three end with every net routed, no DRC violation and positive slack at both corners: setup at WC +57.6, +92.8 and +57.0 ps, hold at BC +4.4, +6.9 and +2.6 ps. `lmb_cfg` (one sub-channel, 16 slots, eight initialization entries, source copy of 2026-12-23 03:54:13 UTC, its detailed routing stopped once and run again from the same global route) has every net routed, no DRC violation, setup met on its three clocks (+6.5 ps at WC on the APB read mux, port to port) and every crossing within its bound, but 11 reset pins of the settings register of its sequencer fail removal at BC by up to 3.2 ps (five of them at WC by up to 1.2 ps), all reached from `rst_mem_ni`. `make hold-drift` gives them +6.2 ps at worst on the estimates of global routing, where the flow last repairs hold, and each has more than 1,200 ps of setup slack, so a hold margin like that of `lmb_link` would cover them; no layout has tried it. `lmb_queues` (one sub-channel, 8 slots, two bank groups, 256-bit write data, source copy of 2026-12-23 06:46:01 UTC, its RTL unchanged since its earlier layout) was laid out again with the crossing bounds: clean at both corners (setup +366.0 ps at WC, hold +1.8 ps at BC on the removal check of a reset), the same slack within each clock as before. The layouts of `lmb_timing`, the two parts of `lmb_pktdec`, `lmb_rdret_mem`, `lmb_link` and `lmb_phyif` are of earlier sources and predate the crossing bounds. The RTL of all but `lmb_phyif` is that of this version, and `lmb_phyif` changed after its layout (RESET_n released before an MRW or MPC entry). Of these, `lmb_pktdec_wr` has +0.1 ps of hold at BC and `lmb_rdret_mem` +1.5 ps, both on the removal check of a reset, and `lmb_pktdec_wr` +39.0 ps of setup at WC on the ring position of its aligner. `lmb_link` at full size (two layouts) has every net routed and no DRC violation, but 62 endpoints fail hold at BC, worst by 39.0 ps, all of them write data pins of four read buffer macros fed from one receive register, which the flow's last hold repair (after global routing) saw passing. `make hold-drift` found that no endpoint lost more than 44.2 ps from the global-route estimate to the extraction, and `syn/config.mk` now repairs its hold to 50 ps, which a trial through global routing predicts at +14.4 ps after routing; no third layout has run. `lmb_phyif` (three layouts) stands at its first: every net routed, no DRC violation, setup +182.2 ps at WC, but one hold path at BC failing by 3.8 ps into a write data pin of a backlog macro. Its third layout, with the hold margin of 50 ps, stopped in clock tree synthesis at the flow's limit on inserted hold buffers (4,463 buffers, worst hold +14.3 ps). These two are listed misses after two attempts each, with the best figures above. `lmb_rdret_link` has not been laid out, and `lmb_wdata` has no finished layout (see its own line). |
 | Macro clock pins share clock-tree leaves | In the layout of `lmb_link` one leaf buffer of the clock tree drives up to four register-file clock pins, which leaves those macros about 127 ps late against the registers that feed them at BC. That skew is why their write data pins need hold buffers. Clustering the macro clock pins in pairs made hold worse in a trial, and it is not fixed. |
 | Register-file hold time has no fast-corner view | The platform register file gives a constant hold time of 50 ps at every slew and at both corners, so the fast-corner hold checks at the macro pins use the same value as the slow corner. |
 | Layout of lmb_wdata not done | The first `make pnr` of `lmb_wdata` at full size (source copy of 2026-12-22 04:41 UTC) had 971 endpoints failing setup after clock tree synthesis, all on paths from `cmd_i` through the bank arbitration of the early WR read, and the flow's repair left `wdat_ready_o` at -553.8 ps at WC. That path also carried 420 ps of clock insertion, because `syn/port_clock.tcl` gave its input a register's clock pin and its output the ideal edge. The script now gives both ends of a path from port to port the same pin, and lmb_wdata keeps `cmd_i` off its outputs and off the write data of its macros (Physical design, Layout). The second layout (source copy of 2026-12-22 06:21 UTC, hold margin 50 ps) passed clock tree synthesis with no setup violation and then stopped with an error in detailed routing after 5,043 s at a memory peak of 21.8 GB on six threads. Its log was not kept, so the cause is not known, and after two attempts the unit has no layout figures. A third run would use two threads to lower the router's memory. |
