@@ -815,8 +815,9 @@ class Ddr5SubChannel:
             self.violation(f"tCK {tck}: r{rank} left 2x refresh mode after an odd number of 2x "
                            f"refreshes of bank index {odd} since the last mode write")
         debt = self.refresh_debt(rank, tck)
-        leaving = state.mode_2x and not waking and state.power_state != "self-refresh"
-        if debt is not None and debt > 1 and state.power_state != "self-refresh" and not waking and not leaving:
+        awake = not waking and state.power_state != "self-refresh"
+        leaving = state.mode_2x and awake
+        if debt is not None and debt > 1 and awake and not state.mode_2x:
             self.violation(f"tCK {tck}: refresh mode of r{rank} changed with {debt} refreshes owed")
         if waking:
             state.waking.awake_debt_ok = debt is None or debt <= 1 or state.mode_2x

@@ -68,25 +68,31 @@ def mode_register_writes(device):
 async def steady_reads(tb, rng, until_cycle, ranks=((0, 0), (0, 1), (1, 0), (1, 1)), outstanding=48,
                        sizes=(64,), write_share=0.0):
     """Keep a random stream of requests on the given (sub-channel, rank) pairs."""
-    host = tb.host
     while tb.mem_cycle < until_cycle:
-        if len(host.outstanding()) < outstanding:
-            reads = []
-            writes = []
-            for _ in range(8):
-                sc, rank = rng.choice(ranks)
-                size = rng.choice(sizes)
-                unit = rank_unit(rng, sc, rank, size)
-                if rng.random() < write_share:
-                    if not host.blocked(2, unit // 8, 1):
-                        writes.append(Request(1, host.allocate_rid(), size, unit, tb.random_data(size)))
-                elif not host.blocked(1, unit // 8, 0):
-                    reads.append(Request(0, host.allocate_rid(), size, unit))
-            if reads:
-                host.send_requests(1, reads)
-            if writes:
-                host.send_requests(2, writes)
+        if len(tb.host.outstanding()) < outstanding:
+            send_random(tb, rng, 8, ranks, sizes, write_share)
         await ClockCycles(tb.dut.clk_link_i, 8)
+
+
+def send_random(tb, rng, count, ranks, sizes, write_share):
+    """Draw count requests on the given (sub-channel, rank) pairs and send those whose block is
+    free, reads in the read class and writes in the write class."""
+    host = tb.host
+    reads = []
+    writes = []
+    for _ in range(count):
+        sc, rank = rng.choice(ranks)
+        size = rng.choice(sizes)
+        unit = rank_unit(rng, sc, rank, size)
+        if rng.random() < write_share:
+            if not host.blocked(2, unit // 8, 1):
+                writes.append(Request(1, host.allocate_rid(), size, unit, tb.random_data(size)))
+        elif not host.blocked(1, unit // 8, 0):
+            reads.append(Request(0, host.allocate_rid(), size, unit))
+    if reads:
+        host.send_requests(1, reads)
+    if writes:
+        host.send_requests(2, writes)
 
 
 def report(line):

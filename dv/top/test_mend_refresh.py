@@ -10,7 +10,7 @@ from lmb_ddr5 import ACT, MRW, REF_MODE_MR, REFAB, REFSB
 from lmb_link_host import Request
 from lmb_tb import REG_REF_CTRL, REG_STATUS, STATUS_COMMIT_BUSY, MaintTestbench, Settings, TestFailure, bits
 from lmb_top_common import run_top, seeds
-from maint_common import INIT_TABLE, rank_unit, ref_ctrl, scrub_registers
+from maint_common import INIT_TABLE, rank_unit, ref_ctrl, scrub_registers, send_random
 
 SEED_FILE = "mend_refresh_seeds.txt"
 # seeds of each test that make test runs, the first of its line in the seed file
@@ -45,24 +45,10 @@ class Traffic:
         self.task = cocotb.start_soon(self.run())
 
     async def run(self):
-        tb, host = self.tb, self.tb.host
         while self.running:
-            if len(host.outstanding()) < self.outstanding:
-                reads, writes = [], []
-                for _ in range(6):
-                    sc, rank = self.rng.choice(self.ranks)
-                    size = self.rng.choice((32, 64, 128))
-                    unit = rank_unit(self.rng, sc, rank, size)
-                    if self.rng.random() < self.write_share:
-                        if not host.blocked(2, unit // 8, 1):
-                            writes.append(Request(1, host.allocate_rid(), size, unit, tb.random_data(size)))
-                    elif not host.blocked(1, unit // 8, 0):
-                        reads.append(Request(0, host.allocate_rid(), size, unit))
-                if reads:
-                    host.send_requests(1, reads)
-                if writes:
-                    host.send_requests(2, writes)
-            await ClockCycles(tb.dut.clk_link_i, 8)
+            if len(self.tb.host.outstanding()) < self.outstanding:
+                send_random(self.tb, self.rng, 6, self.ranks, (32, 64, 128), self.write_share)
+            await ClockCycles(self.tb.dut.clk_link_i, 8)
 
     async def stop(self):
         self.running = False
