@@ -134,6 +134,7 @@ module lmb_top
   sched_stat_t [NUM_SC-1:0] sched_stat;
   logic setup;
   rank_stat_t rank_stat;
+  logic [NUM_SC-1:0][NUM_RANKS-1:0] rank_2x;
   logic scrub_valid, scrub_ready;
   scrub_req_t scrub_req;
   scrub_done_t scrub_done;
@@ -305,7 +306,7 @@ module lmb_top
       .clk_i     (clk_mem_i),
       .rst_ni    (rst_mem_n),
       .cfg_i     (mem_cfg),
-      .ref_2x_i  (rank_stat.ref_2x),
+      .rank_2x_i (rank_2x),
       .cmd_i     (cmd),
       .ok_o      (timing_ok),
       .ok_ahead_o(timing_ahead)
@@ -322,6 +323,7 @@ module lmb_top
       .cmd_i        (cmd),
       .maint_o      (maint),
       .rank_stat_o  (rank_stat),
+      .rank_2x_o    (rank_2x),
       .scrub_valid_o(scrub_valid),
       .scrub_ready_i(scrub_ready),
       .scrub_o      (scrub_req)

@@ -19,6 +19,7 @@ module lmb_refresh (
     input lmb_pkg::cmd_pair_t [lmb_pkg::NUM_SC-1:0] cmd_i,
     output lmb_pkg::maint_req_t [lmb_pkg::NUM_SC-1:0] maint_o,
     output lmb_pkg::rank_stat_t rank_stat_o,
+    output logic [lmb_pkg::NUM_SC-1:0][lmb_pkg::NUM_RANKS-1:0] rank_2x_o,  // mode each rank is set to
     output logic scrub_valid_o,
     input logic scrub_ready_i,
     output lmb_pkg::scrub_req_t scrub_o
@@ -81,6 +82,8 @@ module lmb_refresh (
     end
     rank_stat_o.setup_done = setup_i && (&setup_done);
   end
+
+  assign rank_2x_o = mode_2x;
 
   lmb_refresh_scrub u_scrub (
       .clk_i       (clk_i),

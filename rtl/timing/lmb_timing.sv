@@ -7,11 +7,11 @@ module lmb_timing (
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Only the timing set and the refresh mode are used here
+    // Only the timing set and the power limits are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input lmb_pkg::mem_cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [lmb_pkg::NUM_SC-1:0] ref_2x_i,  // refresh mode the DRAM is set to
+    input logic [lmb_pkg::NUM_SC-1:0][lmb_pkg::NUM_RANKS-1:0] rank_2x_i,  // refresh mode per rank
     input lmb_pkg::cmd_pair_t [lmb_pkg::NUM_SC-1:0] cmd_i,
     output lmb_pkg::timing_ok_pair_t [lmb_pkg::NUM_SC-1:0] ok_o,
     output lmb_pkg::timing_ok_pair_t [lmb_pkg::NUM_SC-1:0] ok_ahead_o
@@ -23,21 +23,18 @@ module lmb_timing (
   // Bounds in force, registered in each sub-channel. While the window of a timing swap is
   // open, each limit is the larger of the old and new value. The set, the T_RFC choice and
   // the three sums share one stage, because a second stage here would delay a limit change
-  // by one more cycle.
+  // by one more cycle. T_RFC follows the mode each rank is set to, because the ranks of a
+  // sub-channel change mode one after the other.
   bounds_t [NUM_SC-1:0] bounds;
+  age_t [NUM_SC-1:0][NUM_RANKS-1:0] rfc_bounds;
 
   always_comb begin
     for (int sc = 0; sc < NUM_SC; sc++) begin
-      bounds[sc] = bounds_of(
-        cfg_i.sc[sc].timing_window ? larger_set(
-          cfg_i.sc[sc].timing_prev, cfg_i.sc[sc].timing
-        ) : cfg_i.sc[sc].timing,
-        ref_2x_i[sc],
-        ref_2x_i[sc] != cfg_i.sc[sc].ref_2x,
-        cfg_i.power.t_zqcal,
-        cfg_i.power.t_zqlat,
-        cfg_i.power.t_pd
-      );
+      timing_set_t set;
+      set = cfg_i.sc[sc].timing_window ? larger_set(cfg_i.sc[sc].timing_prev, cfg_i.sc[sc].timing)
+                                       : cfg_i.sc[sc].timing;
+      bounds[sc] = bounds_of(set, cfg_i.power.t_zqcal, cfg_i.power.t_zqlat, cfg_i.power.t_pd);
+      for (int r = 0; r < NUM_RANKS; r++) rfc_bounds[sc][r] = rfc_bound_of(set, rank_2x_i[sc][r]);
     end
   end
 
@@ -46,7 +43,8 @@ module lmb_timing (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
         .bounds_i  (bounds[sc]),
-        .ref_2x_i  (ref_2x_i[sc]),
+        .rfc_i     (rfc_bounds[sc]),
+        .rank_2x_i (rank_2x_i[sc]),
         .cmd_i     (cmd_i[sc]),
         .ok_o      (ok_o[sc]),
         .ok_ahead_o(ok_ahead_o[sc])

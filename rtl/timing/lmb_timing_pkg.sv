@@ -119,15 +119,13 @@ package lmb_timing_pkg;
     return timing_set_t'(fr);
   endfunction
 
-  // ref_2x is the mode the DRAM is set to. While a mode change is pending, a REFab may be
-  // in either mode, so T_RFC is the longer of the two.
-  function automatic bounds_t bounds_of(timing_set_t set, logic ref_2x, logic changing,
-                                        logic [11:0] t_zqcal, logic [7:0] t_zqlat,
-                                        logic [7:0] t_pd);
+  // T_RFC depends on the mode of each rank, so its bound comes from rfc_bound_of and
+  // LIM_RFC is left at zero here
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bounds_t bounds_of(timing_set_t set, logic [11:0] t_zqcal,
+                                        logic [7:0] t_zqlat, logic [7:0] t_pd);
+  /* verilator lint_on UNUSEDSIGNAL */
     bounds_t result;
-    logic [TCK_W-1:0] rfc;
-    if (changing) rfc = (set.t_rfc1 > set.t_rfc2) ? set.t_rfc1 : set.t_rfc2;
-    else rfc = ref_2x ? set.t_rfc2 : set.t_rfc1;
     result[LIM_RCD] = bound_of(SUM_W'(set.t_rcd));
     result[LIM_RP] = bound_of(SUM_W'(set.t_rp));
     result[LIM_RAS] = bound_of(SUM_W'(set.t_ras));
@@ -147,7 +145,7 @@ package lmb_timing_pkg;
     result[LIM_WTW_RANK] = bound_of(SUM_W'(at_least_burst(set.t_wtw_rank)));
     result[LIM_WTR_RANK] = bound_of(SUM_W'(set.t_wtr_rank));
     result[LIM_PPD] = bound_of(SUM_W'(set.t_ppd));
-    result[LIM_RFC] = bound_of(SUM_W'(rfc));
+    result[LIM_RFC] = '0;
     result[LIM_RFCSB] = bound_of(SUM_W'(set.t_rfcsb));
     result[LIM_RRD_SB] = bound_of(SUM_W'(set.t_rrd_sb));
     result[LIM_XP] = bound_of(SUM_W'(set.t_xp));
@@ -161,6 +159,13 @@ package lmb_timing_pkg;
     result[LIM_RTP_RP] = bound_of(SUM_W'(set.t_rtp) + SUM_W'(set.t_rp));
     result[LIM_WR_RP] = bound_of(SUM_W'(set.t_wr) + SUM_W'(set.t_rp));
     return result;
+  endfunction
+
+  // Bound of T_RFC for a rank set to 2x mode or not
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic age_t rfc_bound_of(timing_set_t set, logic rank_2x);
+  /* verilator lint_on UNUSEDSIGNAL */
+    return bound_of(SUM_W'(rank_2x ? set.t_rfc2 : set.t_rfc1));
   endfunction
 
   // The functions below return once, at the end, because Verilator loses the coverage count

@@ -12,7 +12,8 @@ module lmb_timing_sc
     input logic clk_i,
     input logic rst_ni,
     input bounds_t bounds_i,  // limits in force, registered here
-    input logic ref_2x_i,
+    input age_t [NUM_RANKS-1:0] rfc_i,  // T_RFC bound of each rank, replacing LIM_RFC
+    input logic [NUM_RANKS-1:0] rank_2x_i,
     input cmd_pair_t cmd_i,
     output timing_ok_pair_t ok_o,
     output timing_ok_pair_t ok_ahead_o
@@ -103,12 +104,15 @@ module lmb_timing_sc
 
   // Bounds and their small-limit bits for the ranks. The bank limits of these registers
   // feed only the change check of the look-ahead view.
-  localparam bounds_t BOUNDS_RESET = bounds_of('1, 1'b0, 1'b1, '1, '1, '1);
+  localparam bounds_t BOUNDS_RESET = bounds_of('1, '1, '1, '1);
+  localparam age_t RFC_RESET = rfc_bound_of('1, 1'b0);
 
   bounds_t rank_bounds_q, rank_bounds_last_q;
   closes_t flag_close_d, rank_flag_close_q, rank_ok_close_q, rank_ahead_close_q;
   view_closes_t rank_flag_close, rank_ok_close;
-  logic ref_2x_q, ref_2x_late_q;
+  age_t [NUM_RANKS-1:0] rfc_q, rfc_last_q;
+  close_t [NUM_RANKS-1:0] rfc_flag_close_q, rfc_ok_close_q, rfc_ahead_close_q;
+  logic [NUM_RANKS-1:0] rank_2x_q, rank_2x_late_q;
 
   always_comb begin
     for (int limit = 0; limit < NUM_LIMITS; limit++) begin
@@ -123,8 +127,13 @@ module lmb_timing_sc
       rank_flag_close_q  <= '0;
       rank_ok_close_q    <= '0;
       rank_ahead_close_q <= '0;
-      ref_2x_q           <= 1'b0;
-      ref_2x_late_q      <= 1'b0;
+      rfc_q              <= {NUM_RANKS{RFC_RESET}};
+      rfc_last_q         <= {NUM_RANKS{RFC_RESET}};
+      rfc_flag_close_q   <= '0;
+      rfc_ok_close_q     <= '0;
+      rfc_ahead_close_q  <= '0;
+      rank_2x_q          <= '0;
+      rank_2x_late_q     <= '0;
     end else begin
       rank_bounds_q      <= bounds_i;
       rank_bounds_last_q <= rank_bounds_q;
@@ -133,8 +142,15 @@ module lmb_timing_sc
         rank_ok_close_q[limit] <= close_of(rank_bounds_q[limit], OK_STEPS);
       end
       rank_ahead_close_q <= rank_flag_close_q;
-      ref_2x_q           <= ref_2x_i;
-      ref_2x_late_q      <= ref_2x_q;
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        rfc_q[r]             <= rfc_i[r];
+        rfc_last_q[r]        <= rfc_q[r];
+        rfc_flag_close_q[r]  <= close_of(rfc_i[r], FLAG_STEPS);
+        rfc_ok_close_q[r]    <= close_of(rfc_q[r], OK_STEPS);
+        rfc_ahead_close_q[r] <= rfc_flag_close_q[r];
+      end
+      rank_2x_q          <= rank_2x_i;
+      rank_2x_late_q     <= rank_2x_q;
     end
   end
 
@@ -150,10 +166,28 @@ module lmb_timing_sc
     rank_ok_close[VIEW_AHEAD]  = rank_ahead_close_q;
   end
 
+  // T_RFC of each rank in place of the shared LIM_RFC
+  bounds_t [NUM_RANKS-1:0] rank_bounds;
+  view_closes_t [NUM_RANKS-1:0] rank_flag_closes, rank_ok_closes;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      rank_bounds[r] = rank_bounds_q;
+      rank_bounds[r][LIM_RFC] = rfc_q[r];
+      rank_flag_closes[r] = rank_flag_close;
+      rank_flag_closes[r][VIEW_NEXT][LIM_RFC] = rfc_flag_close_q[r];
+      rank_flag_closes[r][VIEW_AHEAD][LIM_RFC] = close_of(rfc_q[r], FLAG_STEPS + CYCLE_STEPS);
+      rank_ok_closes[r] = rank_ok_close;
+      rank_ok_closes[r][VIEW_NEXT][LIM_RFC] = rfc_ok_close_q[r];
+      rank_ok_closes[r][VIEW_AHEAD][LIM_RFC] = rfc_ahead_close_q[r];
+    end
+  end
+
   // The look-ahead view uses the limits of one cycle earlier than the ok_o value it stands
   // for. In the cycle after a change it permits nothing, so that it is never looser.
   logic limits_changed;
-  assign limits_changed = (rank_bounds_q != rank_bounds_last_q) || (ref_2x_q != ref_2x_late_q);
+  assign limits_changed = (rank_bounds_q != rank_bounds_last_q) || (rfc_q != rfc_last_q)
+      || (rank_2x_q != rank_2x_late_q);
 
   // Banks
   localparam logic [NUM_LIMITS-1:0] BANK_LIMITS = NUM_LIMITS'(
@@ -251,9 +285,9 @@ module lmb_timing_sc
     lmb_timing_rank u_rank (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .bounds_i     (rank_bounds_q),
-        .flag_close_i (rank_flag_close),
-        .ok_close_i   (rank_ok_close),
+        .bounds_i     (rank_bounds[r]),
+        .flag_close_i (rank_flag_closes[r]),
+        .ok_close_i   (rank_ok_closes[r]),
         .act_i        (rank_act_event[r]),
         .rd_i         (rank_rd_event[r]),
         .wr_i         (rank_wr_event[r]),
@@ -353,7 +387,7 @@ module lmb_timing_sc
           ok.mrw[r] = rank_idle[r] && refsb_all && rank_ready[r];
           ok.mpc[r] = rank_idle[r] && refsb_all && mpc_ok[r][view][issue] && rank_ready[r];
           for (int ba = 0; ba < NUM_BA; ba++) begin
-            ok.ref_sb[r*NUM_BA+ba] = ref_2x_late_q && index_idle[r][ba]
+            ok.ref_sb[r*NUM_BA+ba] = rank_2x_late_q[r] && index_idle[r][ba]
                 && refsb_ok[r][view][issue][ba] && rank_ready[r];
             ok.pre_sb[r*NUM_BA+ba] = index_drained[r][ba] && ppd_ok[r][view][issue]
                 && rank_ready[r];
