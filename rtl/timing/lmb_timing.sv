@@ -31,8 +31,8 @@ module lmb_timing (
   always_comb begin
     for (int sc = 0; sc < NUM_SC; sc++) begin
       timing_set_t set;
-      set = cfg_i.sc[sc].timing_window ? larger_set(cfg_i.sc[sc].timing_prev, cfg_i.sc[sc].timing)
-                                       : cfg_i.sc[sc].timing;
+      set = cfg_i.sc[sc].timing_window ? larger_set(cfg_i.sc[sc].timing_prev, cfg_i.sc[sc].timing) :
+          cfg_i.sc[sc].timing;
       bounds[sc] = bounds_of(set, cfg_i.power.t_zqcal, cfg_i.power.t_zqlat, cfg_i.power.t_pd);
       for (int r = 0; r < NUM_RANKS; r++) rfc_bounds[sc][r] = rfc_bound_of(set, rank_2x_i[sc][r]);
     end

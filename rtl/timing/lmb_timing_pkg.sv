@@ -122,9 +122,9 @@ package lmb_timing_pkg;
   // T_RFC depends on the mode of each rank, so its bound comes from rfc_bound_of and
   // LIM_RFC is left at zero here
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic bounds_t bounds_of(timing_set_t set, logic [11:0] t_zqcal,
-                                        logic [7:0] t_zqlat, logic [7:0] t_pd);
-  /* verilator lint_on UNUSEDSIGNAL */
+  function automatic bounds_t bounds_of(timing_set_t set, logic [11:0] t_zqcal, logic [7:0] t_zqlat,
+                                        logic [7:0] t_pd);
+    /* verilator lint_on UNUSEDSIGNAL */
     bounds_t result;
     result[LIM_RCD] = bound_of(SUM_W'(set.t_rcd));
     result[LIM_RP] = bound_of(SUM_W'(set.t_rp));
@@ -164,7 +164,7 @@ package lmb_timing_pkg;
   // Bound of T_RFC for a rank set to 2x mode or not
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic age_t rfc_bound_of(timing_set_t set, logic rank_2x);
-  /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_on UNUSEDSIGNAL */
     return bound_of(SUM_W'(rank_2x ? set.t_rfc2 : set.t_rfc1));
   endfunction
 

@@ -149,8 +149,8 @@ module lmb_timing_sc
         rfc_ok_close_q[r]    <= close_of(rfc_q[r], OK_STEPS);
         rfc_ahead_close_q[r] <= rfc_flag_close_q[r];
       end
-      rank_2x_q          <= rank_2x_i;
-      rank_2x_late_q     <= rank_2x_q;
+      rank_2x_q      <= rank_2x_i;
+      rank_2x_late_q <= rank_2x_q;
     end
   end
 
