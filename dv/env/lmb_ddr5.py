@@ -797,13 +797,15 @@ class Ddr5SubChannel:
         """A change of the refresh rate: an awake rank entering 2x mode must have paid the
         debt of the old rate, a rank leaving 2x mode must have had an even number of 2x
         refreshes per bank index since the last mode write and carries its debt, and the new
-        interval counts from the memory cycle of the write."""
+        interval counts from the memory cycle of the write. A write of the mode the rank is
+        already in restarts the interval the same way."""
         state = self.ranks[rank]
-        if mode_2x == state.mode_2x:
-            return
         if self.setup_write(rank):
             # the mode written in setup holds from the start of the refresh count
             state.mode_2x = mode_2x
+            return
+        if mode_2x == state.mode_2x:
+            self.restart_count(rank, tck)
             return
         odd = [index for index, count in enumerate(state.refreshes_2x) if count % 2]
         state.refreshes_2x = [0] * 4
@@ -832,6 +834,22 @@ class Ddr5SubChannel:
             state.skipped = -carried_debt(carried, mode_2x) if (waking or leaving) and carried is not None else 0
             state.grid_slack = 1
             self.update_deadline()
+
+    def restart_count(self, rank, tck):
+        """A write of the mode an awake rank is in, after a commit that restored it, comes with
+        the debt paid and starts the rank's next interval like any mode write."""
+        state = self.ranks[rank]
+        state.refreshes_2x = [0] * 4
+        if self.refresh_start is None or state.waking is not None or state.power_state == "self-refresh":
+            return
+        debt = self.refresh_debt(rank, tck)
+        if debt > 1:
+            self.violation(f"tCK {tck}: refresh mode of r{rank} written again with {debt} refreshes owed")
+        state.ref_origin = tck // 4 * 4
+        state.refreshes = [0] * 4
+        state.skipped = -max(debt, 0)
+        state.grid_slack = 1
+        self.update_deadline()
 
     def setup_write(self, rank):
         """Whether a mode write is the setup step's. A commit can change the mode before any ACT
@@ -954,11 +972,13 @@ class MaintSubChannel(Ddr5SubChannel):
 
     On top of the base checks it keeps the refresh debt of every rank and bank index at
     every tCK against the postponement and pull-in limits, with each rank's due points
-    shifted by its stagger offset and none owed while the rank is in self-refresh. Where an
-    extra refresh or the MRW of a rank leaving 2x mode falls within the due window of a due
-    point, it keeps each way of counting that point, and the later refreshes of the rank drop
-    the ways that they break. It
-    checks the minimum power-down time, PDE with data still due, SRE before tRP, ZQ
+    shifted by its stagger offset and none owed while the rank is in self-refresh. The start
+    of traffic is seen at the ports only within the tolerance, so until a rank's first mode
+    write its limits are checked with that much slack, and from the write on exactly, with a
+    due point counted after the refreshes of its memory cycle. Where an extra refresh or the
+    MRW of a rank leaving 2x mode falls within the due window of a due point, it keeps each
+    way of counting that point, and the later refreshes of the rank drop the ways that they
+    break. It checks the minimum power-down time, PDE with data still due, SRE before tRP, ZQ
     calibration and latch, and logs every read and write burst with its raw beats."""
 
     def __init__(self, sc, timing, power_timing=None, ref_offsets=None, self_refresh_debt="keep",
@@ -1032,6 +1052,15 @@ class MaintSubChannel(Ddr5SubChannel):
     def sleeping(self, rank):
         return rank in self.exempt_ranks or self.ranks[rank].power_state == "self-refresh"
 
+    def exact(self, rank):
+        """Whether the rank counts from its own mode write. Until then its due points run from
+        the start of traffic, which the ports show only within the tolerance."""
+        return self.mode_origin[rank] is not None
+
+    def settled(self, rank, tck):
+        """tCK up to which the due points of a rank must have been met at tck."""
+        return tck if self.exact(rank) else tck - self.tolerance
+
     def update_deadline(self):
         # the per-index check below replaces the base deadline
         self.refresh_deadline = None
@@ -1043,19 +1072,29 @@ class MaintSubChannel(Ddr5SubChannel):
             if self.sleeping(rank) or self.debt_failed[rank]:
                 continue
             self.max_debt[rank] = max(self.max_debt[rank], max(self.debts(rank, tck)))
+            # The block counts a due point after the refreshes of its memory cycle, so the
+            # debt of an exact rank is taken at the cycle's last tCK
+            at = tck | 3 if self.exact(rank) else tck - self.tolerance
             choices = self.paid_choices(rank)
-            kept = [paid for paid in choices
-                    if max(self.debts(rank, tck - self.tolerance, paid)) <= self.postpone + 1]
+            kept = [paid for paid in choices if max(self.debts(rank, at, paid)) <= self.postpone + 1]
             if kept:
                 if len(kept) < len(choices):
                     self.keep_choices(rank, kept)
                 continue
-            worst = max(self.debts(rank, tck - self.tolerance))
+            debts = self.debts(rank, at)
+            worst = max(debts)
             if worst > self.postpone + 1:
-                index = self.debts(rank, tck - self.tolerance).index(worst)
+                index = debts.index(worst)
                 self.violation(f"tCK {tck}: r{rank} bank index {index} refresh debt {worst} above the "
-                               f"postponement limit {self.postpone} + 1")
+                               f"postponement limit {self.postpone} + 1{self.since_due(rank, at)}")
                 self.debt_failed[rank] = True
+
+    def since_due(self, rank, tck):
+        """Where the last due point of an exact rank up to tck fell, for a message."""
+        if not self.exact(rank):
+            return ""
+        interval = self.ref_interval(rank)
+        return f" since its due point at tCK {self.mode_origin[rank] + self.grid(rank, tck) * interval}"
 
     def check_pull_in(self, rank, tck):
         # paid indices are checked in execute, once the bank index is known
@@ -1065,33 +1104,41 @@ class MaintSubChannel(Ddr5SubChannel):
         if self.refresh_start is None:
             return
         choices = self.paid_choices(rank)
+        ahead = tck if self.exact(rank) else tck + self.tolerance
         kept = [paid for paid in choices
-                if min(self.debts(rank, tck + self.tolerance, paid)[index] for index in indices) >= -self.pullin]
+                if min(self.debts(rank, ahead, paid)[index] for index in indices) >= -self.pullin]
         if kept:
             if len(kept) < len(choices):
                 self.keep_choices(rank, kept)
             return
-        debts = self.debts(rank, tck + self.tolerance)
+        debts = self.debts(rank, ahead)
         for index in indices:
             if debts[index] < -self.pullin:
                 self.violation(f"tCK {tck}: refresh r{rank} bank index {index} pulled in past the limit "
                                f"{self.pullin} (debt {debts[index]})")
 
     def refresh_mode_write(self, rank, mode_2x, tck):
-        """Every bank index of an awake rank entering 2x mode must be paid up, and its debt
-        then restarts at 0 with the first due point one new interval after the write's memory
-        cycle. A rank waking from self-refresh or leaving 2x mode carries its debt instead."""
+        """Every bank index of an awake rank entering 2x mode, or written the mode it is
+        already in, must be paid up, and its debt then restarts at 0 with the first due point
+        one new interval after the write's memory cycle. A rank waking from self-refresh or
+        leaving 2x mode carries its debt instead."""
         changing = mode_2x != self.ranks[rank].mode_2x and not self.setup_write(rank)
         waking = self.ranks[rank].waking is not None
         leaving = self.ranks[rank].mode_2x and not waking
         counting = self.refresh_start is not None
+        restoring = (mode_2x == self.ranks[rank].mode_2x and not self.setup_write(rank) and not waking
+                     and not self.sleeping(rank) and counting)
+        if restoring:
+            self.restore_write(rank, tck)
+            super().refresh_mode_write(rank, mode_2x, tck)
+            return
         # A due point up to the write's own tCK is carried in full, and only the paid-up check
-        # of an awake rank allows the tolerance
+        # of an awake rank that still counts from the start of traffic allows the tolerance
         if changing and counting and not self.sleeping(rank) and not waking and not leaving:
-            owing = [self.debts(rank, tck - self.tolerance, paid) for paid in self.paid_choices(rank)]
+            owing = [self.debts(rank, self.settled(rank, tck), paid) for paid in self.paid_choices(rank)]
             if all(max(debts) > 0 for debts in owing):
                 self.violation(f"tCK {tck}: refresh mode of r{rank} changed with bank index debts {owing[0]}")
-        awake_debts = self.debts(rank, tck - self.tolerance) if counting else [0]
+        awake_debts = self.debts(rank, self.settled(rank, tck)) if counting else [0]
         choices = [[0] * 4]
         if counting and waking:
             choices = [[-carried_debt(debt, mode_2x) for debt in self.debts(rank, tck, paid)]
@@ -1106,6 +1153,17 @@ class MaintSubChannel(Ddr5SubChannel):
             self.mode_origin[rank] = tck // 4 * 4
             self.skipped[rank] = 0
             self.keep_choices(rank, choices)
+
+    def restore_write(self, rank, tck):
+        """The write of the mode an awake rank is in, after a commit that restored it: every
+        bank index paid up, and a debt of at most 0 restarts at 0 from the write's memory cycle."""
+        owing = [self.debts(rank, self.settled(rank, tck), paid) for paid in self.paid_choices(rank)]
+        if all(max(debts) > 0 for debts in owing):
+            self.violation(f"tCK {tck}: refresh mode of r{rank} written again with bank index debts {owing[0]}")
+        choices = [[-max(debt, 0) for debt in self.debts(rank, tck, paid)] for paid in self.paid_choices(rank)]
+        self.mode_origin[rank] = tck // 4 * 4
+        self.skipped[rank] = 0
+        self.keep_choices(rank, choices)
 
     def pay_extra(self, rank, name, indices, tck):
         """An extra refresh of an awake rank leaving 2x mode pays what is owed at its tCK, by
@@ -1126,7 +1184,9 @@ class MaintSubChannel(Ddr5SubChannel):
         self.asleep_at[rank] = None
         if entered is None:
             return
-        self.skipped[rank] += self.grid(rank, tck) - self.grid(rank, entered)
+        # due points in the memory cycles of the SRE and the SRX are owed
+        slept = self.grid(rank, tck // 4 * 4 - 1) - self.grid(rank, entered // 4 * 4 + 3)
+        self.skipped[rank] += max(0, slept)
         if self.self_refresh_debt == "clear":
             self.keep_choices(rank, [[self.due(rank, tck)] * 4])
 

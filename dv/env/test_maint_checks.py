@@ -215,6 +215,14 @@ def test_debt_kept_over_self_refresh():
     assert any("r1" in v and "postponement" in v for v in keep.violations), keep.violations
 
 
+def test_due_points_in_the_cycles_of_sre_and_srx_are_owed():
+    # Due points at 402, 802 and 1202. The first falls in the memory cycle of the SRE at 400
+    # and the last in that of the SRX at 1200, so only the one at 802 is not owed.
+    sequence = [(400, 0, SRE, {}), (1200, 0, NOP, {})]
+    device = run(sequence, cycles=304, ref_trefi=400, ref_offsets=(2, 0))
+    assert device.debts(0, 1203) == [2] * 4
+
+
 def test_read_log_and_injection():
     rng = random.Random(3)
     device = MaintSubChannel(0, TIMING)
