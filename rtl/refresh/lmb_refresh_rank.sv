@@ -66,12 +66,12 @@ module lmb_refresh_rank
   logic [ZQ_WAIT_W-1:0] zq_wait_q;
   logic zq_open_q;
   logic [WAKE_WAIT_W-1:0] wake_wait_q;
-  logic mode_paid_q, leaving_paid;
+  logic mode_paid_q, leaving, leaving_paid, pair_pays;
 
   // Reasons to act
   logic same_bank, mode_wrong, zq_due, zq_latch_due, refresh_room;
   logic pd_due, sr_due, pd_leave, wake_retired, out_now;
-  logic [BA_W-1:0] must_index, want_index, odd_index;
+  logic [BA_W-1:0] must_index, odd_index, pay_index;
 
   assign same_bank = same_bank_i && mode_q && ref_2x_i;
   assign mode_wrong = mode_q != ref_2x_i;
@@ -90,11 +90,17 @@ module lmb_refresh_rank
 
   // Indexes in turn, those above the must level first, so that none falls behind
   assign must_index = index_in_turn((index_over_i != '0) ? index_over_i : index_must_i, turn_q);
-  assign want_index = index_in_turn(index_want_i, turn_q);
   assign odd_index = index_in_turn(parity_i, turn_q);
 
   // Leaving 2x mode, the debt has been paid down once in this change
-  assign leaving_paid = mode_q && !ref_2x_i && (mode_paid_q || !levels_i.want);
+  assign leaving = mode_q && !ref_2x_i;
+  assign leaving_paid = leaving && (mode_paid_q || !levels_i.want);
+
+  // Leaving 2x mode with the counts apart, an index that owes and has an odd count is paid by
+  // a REFsb, which also pairs it. After a paying REFab instead, the pairing REFsb and the
+  // T_RFCSB before the MRW can let two due points pass at a short interval.
+  assign pair_pays = leaving && !(&parity_i) && (|(index_want_i & parity_i));
+  assign pay_index = index_in_turn(pair_pays ? (index_want_i & parity_i) : index_want_i, turn_q);
 
   // Extra refreshes that pair the 2x counts before the mode write that leaves 2x mode
   offer_t pair_offer;
@@ -102,8 +108,8 @@ module lmb_refresh_rank
   always_comb begin
     pair_offer = '0;
     pair_offer.valid = 1'b1;
-    if (mode_q && !ref_2x_i && (&parity_i)) pair_offer.cmd = CMD_REFAB;
-    else if (mode_q && !ref_2x_i && (|parity_i)) begin
+    if (leaving && (&parity_i)) pair_offer.cmd = CMD_REFAB;
+    else if (leaving && (|parity_i)) begin
       pair_offer.cmd = CMD_REFSB;
       pair_offer.ba  = odd_index;
     end else pair_offer.cmd = CMD_MRW;
@@ -125,14 +131,15 @@ module lmb_refresh_rank
         offer_now.pays  = 1'b1;
       end
       RANK_MODE: begin
-        // Debt is paid first. Indexes that same-bank refresh left apart are paid one by one.
+        // Debt is paid first, by REFsb for an index at the pull-in limit's edge or one whose
+        // payment also pairs its 2x count.
         // Leaving 2x mode, every index with an odd 2x count then gets one extra refresh,
         // all four with a REFab when all are odd.
         offer_now.valid = 1'b1;
         if (any_open_i) offer_now.cmd = CMD_PREAB;
-        else if (levels_i.want && !leaving_paid && !levels_i.may) begin
+        else if (levels_i.want && !leaving_paid && (!levels_i.may || pair_pays)) begin
           offer_now.cmd  = CMD_REFSB;
-          offer_now.ba   = want_index;
+          offer_now.ba   = pay_index;
           offer_now.pays = 1'b1;
         end else if (levels_i.want && !leaving_paid) begin
           offer_now.cmd  = CMD_REFAB;
