@@ -6,7 +6,7 @@ import cocotb
 import pytest
 from cocotb.triggers import ClockCycles
 
-from lmb_ddr5 import ACT, MRW, REF_MODE_MR, REFAB, REFSB
+from lmb_ddr5 import ACT, MRW, NOP, REF_MODE_MR, REFAB, REFSB
 from lmb_link_host import Request
 from lmb_tb import REG_REF_CTRL, REG_STATUS, STATUS_COMMIT_BUSY, MaintTestbench, Settings, TestFailure, bits
 from lmb_top_common import run_top, seeds
@@ -21,14 +21,18 @@ TCK_PER_MEM = 4
 RANKS = [(sc, rank) for sc in range(2) for rank in range(2)]
 
 # Memory cycles of offer and issue per refresh or MRW (interface specification, Refresh mode),
-# and from the last MRW to the answer seen in STATUS, a few register cycles of crossing and
-# one poll of two register cycles and a read
+# from the COMMIT write to the commit applied in the memory domain, and from the last MRW to
+# the answer seen in STATUS, a few register cycles of crossing and one poll of two register
+# cycles and a read
 ISSUE = 10
+TAKE = 60
 ANSWER = 300
 # memory cycles without a due point that an idle commit leaves for the COMMIT write
 IDLE_AHEAD = 60
-# most REFab of step 2 a case may need; a setup that needs more is refused, not judged
+# most refreshes of step 2 a case may need; a setup that needs more is refused, not judged
 STEP_TWO_MOST = 40
+# tCK of the three memory cycles before a due point that hold an extra refresh or the MRW
+DUE_GUARD = 3 * TCK_PER_MEM
 
 
 def cycles_of(tck):
@@ -36,23 +40,43 @@ def cycles_of(tck):
 
 
 class Traffic:
-    """Random reads and writes kept outstanding on some ranks until stopped."""
+    """Random reads and writes kept outstanding on some ranks until stopped. The outstanding
+    limit counts every request of the host, or with own only those of these ranks."""
 
-    def __init__(self, tb, rng, ranks, outstanding=40, write_share=0.5):
+    def __init__(self, tb, rng, ranks, outstanding=40, write_share=0.5, own=False):
         self.tb, self.rng, self.ranks = tb, rng, list(ranks)
-        self.outstanding, self.write_share = outstanding, write_share
+        self.outstanding, self.write_share, self.own = outstanding, write_share, own
         self.running = True
         self.task = cocotb.start_soon(self.run())
 
+    def waiting(self):
+        host = self.tb.host
+        if not self.own:
+            return len(host.outstanding())
+        # a block of the default address map has the sub-channel in bit 0 and the rank in bit 1
+        blocks = [host.request_block.get(rid) for rid in host.outstanding()]
+        return sum(1 for block in blocks if block is not None and (block & 1, block >> 1 & 1) in self.ranks)
+
     async def run(self):
         while self.running:
-            if len(self.tb.host.outstanding()) < self.outstanding:
+            if self.waiting() < self.outstanding:
                 send_random(self.tb, self.rng, 6, self.ranks, (32, 64, 128), self.write_share)
             await ClockCycles(self.tb.dut.clk_link_i, 8)
 
     async def stop(self):
         self.running = False
         await self.task
+
+
+def full_load(tb, rng, ranks=RANKS):
+    return Traffic(tb, rng, ranks, outstanding=100, write_share=0.3)
+
+
+def rank_load(tb, rng, key):
+    """A quarter of the full load on one rank. Ranks that are held keep their share and no
+    more, because a sub-channel whose read queue of 64 fills with held requests stops
+    admission for every rank."""
+    return Traffic(tb, rng, [key], outstanding=25, write_share=0.3, own=True)
 
 
 def mode_bench(dut, trefi, same_bank, postpone, pullin):
@@ -64,30 +88,104 @@ def mode_bench(dut, trefi, same_bank, postpone, pullin):
     return tb
 
 
-def commit_bound(tb, mode_2x, debts):
-    """Memory cycles from the COMMIT write to its answer that the interface specification
-    allows, from the largest debt of any rank at the write. Step 1 closes the banks, step 2
-    pays the debt with REFab (or a round of REFsb) while due points keep coming, then come at
-    most one extra refresh step and the MRW. A rank entering 2x mode may go back to step 2
-    once, for one more interval and one more REFab."""
+class LimitWatch:
+    """A rank at its refresh limit gets its refresh as soon as the timing allows (interface
+    specification, Refresh). After a REFab with no command to the rank since, the next refresh
+    must come within ISSUE memory cycles of the later of T_RFC of the mode that REFab was
+    issued in and the debt of some index reaching POSTPONE (1 when POSTPONE is 0)."""
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.seen = [0, 0]
+        self.refab = {key: None for key in RANKS}
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        tb = self.tb
+        t = tb.settings.timing
+        limit = max(tb.settings.postpone, 1)
+        while True:
+            await ClockCycles(tb.dut.clk_mem_i, 1)
+            for sc, device in enumerate(tb.devices):
+                for tck, name, rank, _, _ in device.commands[self.seen[sc]:]:
+                    if name == REFAB:
+                        self.refab[(sc, rank)] = (tck, device.ranks[rank].refab_mode_2x)
+                    elif name != NOP:
+                        self.refab[(sc, rank)] = None
+                self.seen[sc] = len(device.commands)
+            late = tb.tck() - ISSUE * TCK_PER_MEM
+            for (sc, rank), last in self.refab.items():
+                device = tb.devices[sc]
+                if last is None or device.refresh_start is None or device.sleeping(rank):
+                    continue
+                since, mode_2x = last
+                if late < since + (t["T_RFC2"] if mode_2x else t["T_RFC1"]):
+                    continue
+                debt = min(max(device.debts(rank, late, paid)) for paid in device.paid_choices(rank))
+                if debt >= limit:
+                    tb.fail(f"tCK {tb.tck()}: sc{sc} r{rank} at refresh debt {debt} since tCK {late} or "
+                            f"earlier got no refresh and no other command after its REFab of tCK {since} "
+                            f"in the {'2x' if mode_2x else '1x'} mode")
+                    self.refab[(sc, rank)] = None
+
+
+def rank_bound(tb, sc, rank, written, mode_2x):
+    """tCK from the COMMIT write to the MRW of one rank that the interface specification
+    allows (Refresh mode), and the refreshes of step 2. Until its MRW the rank is timed by its
+    old mode: step 1 closes its banks, step 2 pays every index down to 0 with REFab (REFsb for
+    an index where a REFab would pass the pull-in limit) while the due points of the old
+    interval keep coming, a rank leaving 2x mode then gets one round of extra refreshes, and a
+    rank entering 2x mode goes back to step 2 if a due point passes before its MRW."""
     t = tb.settings.timing
-    rfc = max(t["T_RFC1"], t["T_RFC2"])
-    close = cycles_of(t["T_RAS"] + t["T_WR"] + t["T_RP"]) + ISSUE
-    refab = cycles_of(rfc) + ISSUE
-    refsb_round = 4 * (cycles_of(t["T_RRD_SB"]) + ISSUE) + cycles_of(t["T_RFCSB"])
-    step = max(refab, refsb_round)
-    interval = tb.settings.ref_trefi // (1 if mode_2x else 2)
-    owed = max(debts)
-    count = 0
-    while owed + -(-(close + count * step) * TCK_PER_MEM // interval) - count > 0:
-        count += 1
-        if count > STEP_TWO_MOST:
-            raise TestFailure(f"debt {owed} at the commit is not paid in {STEP_TWO_MOST} REFab at an interval of "
-                              f"{interval} tCK; the settings of the case leave step 2 too little room")
-    extras = 0 if mode_2x else max(refab, 3 * (cycles_of(t["T_RRD_SB"]) + ISSUE) + cycles_of(t["T_RFCSB"]))
-    back = cycles_of(interval) + refab if mode_2x else 0
-    write = cycles_of(t["T_MRD"]) + ISSUE
-    return close + count * step + extras + back + write + ANSWER, count
+    device = tb.devices[sc]
+    leaving = not mode_2x
+    rfc = t["T_RFC2"] if leaving else t["T_RFC1"]
+    issue = ISSUE * TCK_PER_MEM
+    start = written * TCK_PER_MEM
+    owed = device.debts(rank, start)
+    base = device.grid(rank, start)
+    pullin = tb.settings.pullin
+    paid = [0] * 4
+
+    def debts(at):
+        # a due point is counted in the memory cycle that holds it
+        due = device.grid(rank, start + at + TCK_PER_MEM) - base
+        return [debt + due - count for debt, count in zip(owed, paid)]
+
+    # a refresh just before the commit may still hold the rank for its T_RFC
+    now = TAKE * TCK_PER_MEM + max(t["T_RAS"] + t["T_WR"] + t["T_RP"], rfc) + 2 * issue
+    refreshes = 0
+    while True:
+        owing = debts(now) if leaving else debts(now + DUE_GUARD + issue)
+        if max(owing) <= 0:
+            break
+        if min(owing) > -pullin:
+            paid = [count + 1 for count in paid]
+            refreshes += 1
+            now += rfc + issue
+        else:
+            for index, debt in enumerate(owing):
+                if debt > 0:
+                    paid[index] += 1
+                    refreshes += 1
+                    now += t["T_RRD_SB"] + issue
+            now += t["T_RFCSB"]
+        if refreshes > STEP_TWO_MOST:
+            raise TestFailure(f"sc{sc} r{rank} with debts {owed} at the commit is not paid in {STEP_TWO_MOST} "
+                              f"refreshes at T_RFC {rfc} tCK; the settings of the case leave step 2 too little room")
+    if leaving:
+        refab = rfc + issue + DUE_GUARD
+        refsb_round = 3 * (t["T_RRD_SB"] + issue + DUE_GUARD) + t["T_RFCSB"]
+        same_bank = bool(tb.settings.ref_ctrl >> 1 & 1)
+        now += max(refab, refsb_round) if same_bank else refab
+    return now + DUE_GUARD + issue, refreshes
+
+
+def commit_bound(tb, mode_2x, written):
+    """Memory cycles from the COMMIT write to its answer: the last MRW of the awake ranks, each
+    rank timed by its own mode, and the answer."""
+    ranks = [rank_bound(tb, sc, rank, written, mode_2x) for sc, rank in RANKS]
+    return cycles_of(max(tck for tck, _ in ranks)) + ANSWER, max(count for _, count in ranks)
 
 
 async def change_mode(tb, mode_2x, label, ready=None):
@@ -104,9 +202,9 @@ async def change_mode(tb, mode_2x, label, ready=None):
     written = await tb.commit_write(GROUP_REFRESH)
     debts = {(sc, rank): tb.devices[sc].debts(rank, written * TCK_PER_MEM) for sc, rank in RANKS}
     counts = {(sc, rank): list(tb.devices[sc].ranks[rank].refreshes_2x) for sc, rank in RANKS}
-    bound, step_two = commit_bound(tb, mode_2x, [max(debt) for debt in debts.values()])
+    bound, step_two = commit_bound(tb, mode_2x, written)
     tb.log.info("%s: COMMIT written in memory cycle %d, debts per bank index %s, 2x refreshes %s, bound %d "
-                "memory cycles with up to %d REFab of step 2", label, written, debts, counts, bound, step_two)
+                "memory cycles with up to %d refreshes of step 2", label, written, debts, counts, bound, step_two)
 
     result = None
     while tb.mem_cycle - written <= bound:
@@ -232,6 +330,7 @@ async def leave_2x(dut, trefi_range, postpone_range, pullin_range, same_bank=Fal
 async def leave_steps(tb, rng, trefi, postpone, same_bank, loaded, idle):
     dut = tb.dut
     await tb.bring_up()
+    LimitWatch(tb)
     await change_mode(tb, True, "into 2x")
 
     traffic = Traffic(tb, rng, RANKS)
@@ -318,6 +417,7 @@ async def enter_2x(dut):
 async def enter_steps(tb, rng):
     dut = tb.dut
     await tb.bring_up()
+    LimitWatch(tb)
     traffic = Traffic(tb, rng, RANKS)
     await ClockCycles(dut.clk_mem_i, rng.randint(1000, 3000))
     written = await change_mode(tb, True, "into 2x")
@@ -328,8 +428,142 @@ async def enter_steps(tb, rng):
     tb.finish()
 
 
+def mixed_counts(tb):
+    return any(len({count % 2 for count in device.ranks[rank].refreshes_2x}) == 2
+               for device in tb.devices for rank in range(2))
+
+
+async def at_limit(tb, ranks, mixed=False):
+    """Wait until one of the ranks owes POSTPONE on some index, with mixed 2x counts on some
+    rank if asked."""
+    postpone = tb.settings.postpone
+    sc, rank = ranks[0]
+    most = cycles_of((postpone + 2) * tb.devices[sc].ref_interval(rank)) + (4000 if mixed else 0)
+    waited = tb.mem_cycle
+    while True:
+        tck = tb.tck()
+        owing = [(sc, rank) for sc, rank in ranks if max(tb.devices[sc].debts(rank, tck)) >= postpone]
+        if owing and (mixed_counts(tb) or not mixed):
+            tb.log.info("debt %d reached in memory cycle %d by %s, debts %s", postpone, tb.mem_cycle, owing,
+                        {(sc, rank): tb.devices[sc].debts(rank, tck) for sc, rank in ranks})
+            return
+        if tb.mem_cycle - waited > most:
+            raise TestFailure(f"no rank of {ranks} under load reached a debt of {postpone}"
+                              f"{' with mixed 2x counts on some rank' if mixed else ''} in "
+                              f"{tb.mem_cycle - waited} memory cycles")
+        await ClockCycles(tb.dut.clk_mem_i, 1)
+
+
+def full_load_bench(dut, trefi_range, postpone_range, pullin_range, same_bank):
+    rng = random.Random(cocotb.RANDOM_SEED + 70)
+    trefi, postpone, pullin = (rng.randint(*trefi_range), rng.randint(*postpone_range),
+                               rng.randint(*pullin_range))
+    tb = mode_bench(dut, trefi, same_bank, postpone, pullin)
+    tb.log.info("REF_TREFI %d, POSTPONE %d, PULLIN %d, SAME_BANK %d", trefi, postpone, pullin, same_bank)
+    return tb, rng
+
+
+async def after_full_load(tb, rng, loads, written, label):
+    """A further stretch of the load in the new mode, then fresh requests on every rank and
+    two idle intervals."""
+    await ClockCycles(tb.dut.clk_mem_i, 1000)
+    for load in loads:
+        await load.stop()
+    await tb.wait_responses(limit_link_cycles=30000)
+    await answered_after(tb, rng, written * TCK_PER_MEM, label)
+    await idle_after(tb)
+    tb.finish()
+
+
+async def leave_full_load(dut, trefi_range, postpone_range, pullin_range, same_bank=False):
+    """Random reads and writes on every rank at full load from bring-up to the end, 2x mode
+    committed, and 1x committed when a rank is at a debt of POSTPONE."""
+    tb, rng = full_load_bench(dut, trefi_range, postpone_range, pullin_range, same_bank)
+    try:
+        await tb.bring_up()
+        LimitWatch(tb)
+        traffic = full_load(tb, rng)
+        await ClockCycles(dut.clk_mem_i, rng.randint(500, 1500))
+        await change_mode(tb, True, "into 2x")
+        await ClockCycles(dut.clk_mem_i, rng.randint(1000, 3000))
+        written = await change_mode(tb, False, "into 1x", lambda: at_limit(tb, RANKS, same_bank))
+        await after_full_load(tb, rng, [traffic], written, "into 1x")
+    finally:
+        log_broken(tb)
+
+
+async def enter_full_load(dut, same_bank):
+    """Full load on three ranks in the 1x mode while the fourth is idle and pulled in, then 2x
+    committed when the other rank of its sub-channel is at a debt of POSTPONE, and the load on
+    all four from the commit on. The idle rank gets its MRW into 2x mode while the other still
+    pays its debt in the 1x mode, and is loaded meanwhile."""
+    # POSTPONE 3 or 4 keeps the paying rank in step 2 for longer than the other rank takes to
+    # reach its limit in 2x mode
+    tb, rng = full_load_bench(dut, (1000, 1340), (3, 4), (0, 4), same_bank)
+    sc, first = rng.randrange(2), rng.randrange(2)
+    paying = 1 - first
+    tb.log.info("sc%d r%d idle until the commit, r%d paying", sc, first, paying)
+    try:
+        await tb.bring_up()
+        LimitWatch(tb)
+        loads = [rank_load(tb, rng, key) for key in RANKS if key != (sc, first)]
+        await ClockCycles(dut.clk_mem_i, rng.randint(1000, 3000))
+
+        async def ready():
+            device = tb.devices[sc]
+            waited = tb.mem_cycle
+            while not (max(device.debts(paying, tb.tck())) >= tb.settings.postpone
+                       and max(device.debts(first, tb.tck())) <= 0):
+                if tb.mem_cycle - waited > cycles_of((tb.settings.postpone + 2) * tb.settings.ref_trefi):
+                    raise TestFailure(f"sc{sc} r{paying} under load did not reach a debt of "
+                                      f"{tb.settings.postpone} with the idle r{first} paid up")
+                await ClockCycles(dut.clk_mem_i, 1)
+            loads.append(rank_load(tb, rng, (sc, first)))
+
+
+        written = await change_mode(tb, True, "into 2x", ready)
+        summary = change_summary(tb, written * TCK_PER_MEM)
+        changed, paid = summary[(sc, first)]["MRW tCK"], summary[(sc, paying)]["MRW tCK"]
+        paid_after = [command[0] for command in tb.devices[sc].commands
+                      if changed < command[0] < paid and command[1] == REFAB and command[2] == paying]
+        if not paid_after:
+            raise TestFailure(f"sc{sc} r{paying} got no REFab between the MRW of r{first} at tCK {changed} and "
+                              f"its own, so the case of one rank in 2x mode beside a paying one did not arise")
+        tb.log.info("sc%d r%d in 2x mode from tCK %d, r%d paying until tCK %d and in 2x mode from tCK %d", sc,
+                    first, changed, paying, paid_after[-1], paid)
+        await after_full_load(tb, rng, loads, written, "into 2x")
+    finally:
+        log_broken(tb)
+
+
+@cocotb.test()
+async def leave_2x_trefi_1096(dut):
+    await leave_full_load(dut, (1096, 1096), (3, 3), (4, 4))
+
+
+@cocotb.test()
+async def leave_2x_full_load(dut):
+    await leave_full_load(dut, (1000, 1340), (2, 4), (0, 4))
+
+
+@cocotb.test()
+async def leave_2x_full_load_same_bank(dut):
+    await leave_full_load(dut, (1000, 1340), (2, 4), (0, 4), same_bank=True)
+
+
+@cocotb.test()
+async def enter_2x_full_load(dut):
+    await enter_full_load(dut, same_bank=False)
+
+
+@cocotb.test()
+async def enter_2x_full_load_same_bank(dut):
+    await enter_full_load(dut, same_bank=True)
+
+
 TESTS = ("leave_2x_all_bank", "leave_2x_loaded", "leave_2x_same_bank", "leave_2x_same_bank_loaded",
-         "leave_2x_slow", "leave_2x_short", "enter_2x")
+         "leave_2x_slow", "leave_2x_short", "enter_2x", "leave_2x_trefi_1096", "leave_2x_full_load",
+         "leave_2x_full_load_same_bank", "enter_2x_full_load", "enter_2x_full_load_same_bank")
 
 
 def cases():
