@@ -1257,21 +1257,40 @@ Refresh-mode changes near twice T_RFC
 -------------------------------------
 
 The tests in ``test_mend_refresh`` change the refresh mode of both
-sub-channels under traffic with 2x intervals close to twice ``T_RFC1``, where
-a rank that went back to paying after each due point would never reach its
-MRW. They run with the reset timing set, scrub off and the device model with
-the maintenance checks. Each case commits 2x mode, runs random reads and
-writes, and then commits 1x mode (group 1). The answer must be result 1 within
-a bound from the interface specification (Refresh mode): the banks closed, the
-REFab of step 2 for the debt at the commit against the due points that keep
-coming, one extra refresh and the MRW, each at the larger ``T_RFC`` plus 10
-memory cycles of offer and issue, and 300 memory cycles for the answer. Every
-rank must get exactly one MRW of MR4 with the new operand, an ACT after it, and
-an answer to fresh writes and reads. Two idle 1x intervals then follow, so a
-debt that the block carried larger than the device model shows up as a
-refresh pulled in past its limit. The seeds are in
-``dv/tests/cases/mend_refresh_seeds.txt``, the first six of each test in
-``make test`` and the rest in ``make regress``.
+sub-channels under traffic with 2x intervals close to ``T_RFC``, where a rank
+that went back to paying after each due point would never reach its MRW, or
+where a rank timed by the wrong mode cannot keep its debt. They run with the
+reset timing set, scrub off and the device model with the maintenance checks.
+Each case commits a mode change of group 1 under random reads and writes. The
+answer must be result 1 within a bound from the interface specification
+(Refresh mode), worked out per rank from the device model's debts and due
+points at the ``COMMIT`` write. Until its MRW a rank is timed by its old mode:
+its banks are closed, step 2 pays every index down to 0 with REFab at the
+``T_RFC`` of that mode (REFsb where a REFab would pass the pull-in limit)
+while the due points of the old interval keep coming, a rank leaving 2x mode
+gets one round of extra refreshes, and a rank entering 2x mode goes back to
+step 2 if a due point passes before its MRW. Each refresh and the MRW get 10
+memory cycles of offer and issue, the commit 60 to reach the memory domain and
+the answer 300. With ``REF_TREFI`` 1,000 the bound is about 3,000 memory
+cycles for a debt of ``POSTPONE`` 4, so a rank held to ``T_RFC1`` while it
+pays in 2x mode fails it.
+
+Every rank must get exactly one MRW of MR4 with the new operand, an ACT after
+it, and an answer to fresh writes and reads. Two idle 1x intervals then
+follow, so a debt that the block carried larger than the device model shows up
+as a refresh pulled in past its limit. Throughout the run a rank at its limit
+must get its refresh as soon as the timing allows (interface specification,
+Refresh): after a REFab with no later command to the rank, the next refresh
+must come within 10 memory cycles of the later of ``T_RFC`` of that REFab's
+mode and the debt of some index reaching ``POSTPONE`` (1 when ``POSTPONE`` is
+0).
+
+The full-load cases keep 100 reads and writes outstanding, 30 % of them
+writes, on all four ranks. In the entering cases each rank has its own share
+of 25, because held ranks whose requests fill a sub-channel's read queue stop
+admission for every rank, and the rank that changes first would then be idle.
+The seeds are in ``dv/tests/cases/mend_refresh_seeds.txt``, the first six of
+each test in ``make test`` and the rest in ``make regress``.
 
 .. list-table::
    :header-rows: 1
@@ -1296,6 +1315,21 @@ refresh pulled in past its limit. The seeds are in
    * - ``enter_2x``
      - The change from 1x to 2x mode at ``REF_TREFI`` 2,608 to 2,636 under
        traffic, every debt at most 0 at the MRW
+   * - ``leave_2x_trefi_1096``
+     - ``REF_TREFI`` 1,096, ``POSTPONE`` 3, ``PULLIN`` 4, full load from
+       bring-up to the end, 2x committed, then 1x committed 1,000 to 3,000
+       memory cycles later once a rank is at a debt of 3
+   * - ``leave_2x_full_load``, ``leave_2x_full_load_same_bank``
+     - The same with ``REF_TREFI`` 1,000 to 1,340, ``POSTPONE`` 2 to 4,
+       ``PULLIN`` 0 to 4 and ``SAME_BANK`` 0 or 1, the 2x counts of some rank
+       mixed at the commit with same-bank refresh
+   * - ``enter_2x_full_load``, ``enter_2x_full_load_same_bank``
+     - ``REF_TREFI`` 1,000 to 1,340, ``POSTPONE`` 3 or 4, ``PULLIN`` 0 to 4,
+       ``SAME_BANK`` 0 or 1. One rank is idle and pulled in until the commit
+       of 2x mode, which is written when the other rank of its sub-channel is
+       at a debt of ``POSTPONE``, and is loaded from then on. The idle rank
+       must get its MRW into 2x mode while the other still pays, and then
+       keeps its debt under load at the 2x rate
 
 
 Bank hold, refresh limit and scrub rate corner cases

@@ -11,7 +11,7 @@ test and of the planted-fault runs."""
 # (3.05). The row of test_latency_range is the median of its first seeds in a run of that
 # file alone on eight cores, and the row of scrub_rate_raised comes from a run of its file with
 # two workers on eight shared cores. The row of test_mend_refresh is the longest of its make
-# test seeds in a run of that file with two workers, without coverage.
+# test seeds in a run of that file with three workers, without coverage.
 SECONDS = [
     ("dv/top/test_scrub.py::test_scrub[scrub_pending_write-41]", 253),
     ("dv/unit/timing/test_timing.py::test_timing", 176),
@@ -85,6 +85,7 @@ SECONDS = [
     ("dv/unit/rdret/test_rdret.py", 26),
     ("dv/unit/formal_twins/test_cfg_twins.py", 26),
     ("dv/unit/sched/test_sched.py", 20),
+    ("dv/top/test_mend_refresh.py", 20),
     ("dv/unit/wdata/test_wdata.py", 19),
     ("dv/top/test_apb.py", 18),
     ("dv/unit/cfg/test_cfg.py", 18),
@@ -102,7 +103,6 @@ SECONDS = [
     ("dv/top/test_reset.py", 8),
     ("dv/top/test_ecc.py", 8),
     ("dv/top/test_order.py", 8),
-    ("dv/top/test_mend_refresh.py", 8),
     ("dv/top/test_top_link.py", 7),
     ("dv/unit/queues/test_queues_order.py", 5),
 ]
