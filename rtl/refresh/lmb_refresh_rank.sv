@@ -66,7 +66,7 @@ module lmb_refresh_rank
   logic [ZQ_WAIT_W-1:0] zq_wait_q;
   logic zq_open_q;
   logic [WAKE_WAIT_W-1:0] wake_wait_q;
-  logic mode_paid_q, leaving, leaving_paid, pair_pays;
+  logic mode_paid_q, leaving, leaving_paid, index_pays;
 
   // Reasons to act
   logic same_bank, mode_wrong, zq_due, zq_latch_due, refresh_room;
@@ -96,11 +96,15 @@ module lmb_refresh_rank
   assign leaving = mode_q && !ref_2x_i;
   assign leaving_paid = leaving && (mode_paid_q || !levels_i.want);
 
-  // Leaving 2x mode with the counts apart, an index that owes and has an odd count is paid by
-  // a REFsb, which also pairs it. After a paying REFab instead, the pairing REFsb and the
-  // T_RFCSB before the MRW can let two due points pass at a short interval.
-  assign pair_pays = leaving && !(&parity_i) && (|(index_want_i & parity_i));
-  assign pay_index = index_in_turn(pair_pays ? (index_want_i & parity_i) : index_want_i, turn_q);
+  // Leaving 2x mode, a REFab pays only while every index owes, and otherwise the owing indexes
+  // are paid by REFsb, those with an odd count first, which the REFsb also pairs. A REFab
+  // waits T_RFCSB after the last REFsb and flips every count, and with same-bank refresh at
+  // a short interval the wait, or the pairing REFsb and T_RFCSB after it, let a second due
+  // point pass before the MRW.
+  assign index_pays = leaving && !(&index_want_i);
+  assign pay_index = index_in_turn(
+      (leaving && (|(index_want_i & parity_i))) ? (index_want_i & parity_i) : index_want_i, turn_q
+  );
 
   // Extra refreshes that pair the 2x counts before the mode write that leaves 2x mode
   offer_t pair_offer;
@@ -131,13 +135,13 @@ module lmb_refresh_rank
         offer_now.pays  = 1'b1;
       end
       RANK_MODE: begin
-        // Debt is paid first, by REFsb for an index at the pull-in limit's edge or one whose
-        // payment also pairs its 2x count.
+        // Debt is paid first, by REFsb where a REFab would pass the pull-in limit or, leaving
+        // 2x mode, where not every index owes
         // Leaving 2x mode, every index with an odd 2x count then gets one extra refresh,
         // all four with a REFab when all are odd.
         offer_now.valid = 1'b1;
         if (any_open_i) offer_now.cmd = CMD_PREAB;
-        else if (levels_i.want && !leaving_paid && (!levels_i.may || pair_pays)) begin
+        else if (levels_i.want && !leaving_paid && (!levels_i.may || index_pays)) begin
           offer_now.cmd  = CMD_REFSB;
           offer_now.ba   = pay_index;
           offer_now.pays = 1'b1;
