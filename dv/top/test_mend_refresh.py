@@ -552,6 +552,13 @@ async def leave_2x_full_load_same_bank(dut):
 
 
 @cocotb.test()
+async def leave_2x_same_bank_no_postpone(dut):
+    # with POSTPONE 0 the limit is a debt of 1, which a pairing REFsb after a paying REFab and
+    # the T_RFCSB before the MRW would let two due points pass at these intervals
+    await leave_full_load(dut, (1000, 1100), (0, 0), (0, 4), same_bank=True)
+
+
+@cocotb.test()
 async def enter_2x_full_load(dut):
     await enter_full_load(dut, same_bank=False)
 
@@ -561,15 +568,38 @@ async def enter_2x_full_load_same_bank(dut):
     await enter_full_load(dut, same_bank=True)
 
 
+@cocotb.test()
+async def steady_2x_full_load(dut):
+    """2x mode committed at REF_TREFI 1,000 under full load, which every rank then keeps up,
+    and every request answered once the load stops."""
+    tb, rng = full_load_bench(dut, (1000, 1000), (2, 4), (0, 4), False)
+    try:
+        await tb.bring_up()
+        traffic = full_load(tb, rng)
+        await ClockCycles(dut.clk_mem_i, rng.randint(500, 1500))
+        written = await change_mode(tb, True, "into 2x")
+        await after_full_load(tb, rng, [traffic], written, "into 2x")
+    finally:
+        log_broken(tb)
+
+
 TESTS = ("leave_2x_all_bank", "leave_2x_loaded", "leave_2x_same_bank", "leave_2x_same_bank_loaded",
          "leave_2x_slow", "leave_2x_short", "enter_2x", "leave_2x_trefi_1096", "leave_2x_full_load",
-         "leave_2x_full_load_same_bank", "enter_2x_full_load", "enter_2x_full_load_same_bank")
+         "leave_2x_full_load_same_bank", "leave_2x_same_bank_no_postpone", "enter_2x_full_load",
+         "enter_2x_full_load_same_bank", "steady_2x_full_load")
+FAILING = {
+    "steady_2x_full_load": "a rank held at its refresh limit in 2x mode with a 2x interval of 500 tCK serves no "
+                           "RD or WR (README, Known issues)",
+}
 
 
 def cases():
     for name in TESTS:
         for index, seed in enumerate(seeds(name, SEED_FILE)):
-            yield pytest.param(name, seed, marks=[pytest.mark.regress] if index >= CI_SEEDS else [])
+            marks = [pytest.mark.xfail(strict=True, reason=FAILING[name])] if name in FAILING else []
+            if index >= CI_SEEDS:
+                marks.append(pytest.mark.regress)
+            yield pytest.param(name, seed, marks=marks)
 
 
 @pytest.mark.parametrize("testcase,seed", list(cases()))
