@@ -1071,8 +1071,8 @@ by reading and partly in runs of the refresh unit with a scratch stand-in
 that uses the reset timing set and grants a cycle late as the scheduler does.
 That stand-in is not one of the project's tests. M5 found faults in the
 first form of the change, which are fixed. M2 and M3 hold before and after
-the change and are listed as known issues. M4 and M6 are now stated in the
-interface specification.
+the change, and a later change of the timing unit removed their cause (M9 and
+M11 below). M4 and M6 are now stated in the interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -1098,16 +1098,18 @@ interface specification.
        stays at 1 and no MRW comes, at 1,320 to 1,400 the change takes over
        5,000 memory cycles, and at 1,000 the debt passes ``POSTPONE`` + 1.
      - hang and refresh limit, medium
-     - None in this change. Timing each REFab by the mode of its own rank
-       would remove it. Listed in the README.
-     - not covered
+     - Fixed later: each rank is timed by its own mode (see `Per-rank
+       refresh timing review`_, M9).
+     - ``test_mend_refresh`` full-load cases
    * - M3. Both ranks of a sub-channel enter 2x mode with ``REF_TREFI`` 680
        to 708 under load. The first rank to get its MRW has a 354 tCK
        interval but is held to a 650 tCK ``T_RFC`` while the other rank is
        still in step 2, and its debt reached 4 with ``POSTPONE`` 2.
      - refresh limit, medium
-     - As M2. Listed in the README.
-     - not covered
+     - The hold is gone with M2. A 2x interval of 354 tCK is below the
+       spacing of back-to-back REFab, so 2x mode itself cannot keep its debt
+       there (M20).
+     - ``test_mend_refresh`` enter_2x_full_load
    * - M4. The due point after the last paying REFab of step 2 falls in the
        memory cycle of that REFab at an earlier tCK. Counted to the tCK the
        debt never reaches 0, while the block counts it after the REFab and
@@ -1152,3 +1154,114 @@ interface specification.
      - testbench, medium
      - Both models apply the carry and the payment rule of Refresh mode.
      - ``dv/env`` selftests, ``test_refresh`` modes
+
+Per-rank refresh timing review
+------------------------------
+
+The timing unit now times each rank by the refresh mode it is set to, the
+mode of its last MRW of MR4, which the maintenance unit gives on
+``rank_2x_o``. Before, every REFab of a sub-channel waited the larger of
+``T_RFC1`` and ``T_RFC2`` from a mode commit until every awake rank had its
+MRW, and REFsb followed the mode of the sub-channel. The cases below were
+worked through the interface specification and the RTL of ``lmb_timing`` and
+``lmb_refresh_rank`` with the reset timing set (``T_RFC1`` 650, ``T_RFC2`` 353,
+``T_RFCSB`` 254, ``T_MRD`` 31 tCK). The figures come partly from scratch runs
+of the refresh unit testbench with a checker that times each rank by its own
+mode, and from a directed scratch run of ``lmb_timing``. Neither is one of
+the project's tests. M19 found a fault older than the change, which is fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 30 28
+
+   * - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - M9. A loaded rank leaves 2x mode at ``REF_TREFI`` 1,096, 1,000 and
+       1,304 with ``POSTPONE`` 3. It pays step 2 with a REFab every 356 tCK
+       against due points every 548, 500 and 652 tCK, and the commit was
+       answered in 469 to 643 memory cycles with a peak debt of 3.
+     - none, holds
+     - None needed. M2 is removed.
+     - ``test_mend_refresh`` leave_2x_trefi_1096, leave_2x_full_load
+   * - M10. The first command after the MRW that leaves 2x mode waits
+       ``T_RFC1`` from the last REFab of 2x mode, 263 tCK longer than DDR5
+       needs (``T_MRD`` after the MRW), once per rank and change.
+     - performance, low
+     - None. The bound follows the rank's present mode. Listed in the README.
+     - ``dv/unit/timing``
+   * - M11. Entering 2x mode at ``REF_TREFI`` 1,000, one rank has its MRW
+       while the other still pays in 1x mode. The first is timed by
+       ``T_RFC2`` and, with same-bank refresh, gets REFsb, which the mode of
+       the sub-channel used to deny until the other rank had its MRW.
+       Leaving 2x mode, that permission also let REFsb through to a rank
+       already in 1x mode, and only the sequencer kept them off the bus.
+     - none, holds
+     - None needed. M3 loses its cause.
+     - ``test_mend_refresh`` enter_2x_full_load, enter_2x_full_load_same_bank
+   * - M12. The mode bit changes in the cycle the MRW is on ``cmd_i`` and
+       reaches ``ok_o`` for issues from the fourth cycle after it. A command
+       of the rank in the two cycles before is still timed by the old mode,
+       which ``T_MRD`` of 15 tCK or more rules out (DDR5 needs at least 16).
+     - specification gap, low
+     - The timing unit document states the delay. A ``T_MRD`` below 15 tCK
+       is listed in the README.
+     - ``dv/unit/timing``
+   * - M13. ``ok_ahead_o`` in the cycle after the mode reaches the bounds
+       would use the old ``T_RFC``.
+     - none, holds
+     - None needed. A change of a rank's bound or mode makes the look-ahead
+       permit nothing for that cycle, as other bound changes do.
+     - ``AheadNoLooser``, ``AheadCoversNext`` in ``dv/unit/timing``
+   * - M14. A timing swap window open during a mode change.
+     - none, holds
+     - None needed. Each rank's ``T_RFC`` is taken from the larger of the two
+       sets during the window.
+     - not covered
+   * - M15. A rank asleep through a change out of 2x mode gets its extra
+       refreshes and MRW at ``T_RFC2`` after its SRX and its exit REFab at
+       ``T_RFC1``, independent of the other rank. The read delay from
+       self-refresh in the interface specification (Power-down) leaves out
+       the extra refreshes, the MRW and the ``T_RFC1`` hold.
+     - specification gap, low
+     - None in this change. Listed in the README.
+     - ``test_mend`` sleep_through_1x
+   * - M16. The rank setup MRW after a datapath reset, and a traffic restart.
+     - none, holds
+     - None needed. No refresh issues before the setup MRW.
+     - ``test_refresh`` setup_after_reset
+   * - M17. A commit that restores the mode before the MRW.
+     - none, holds
+     - None needed. The rank stays timed by its own mode throughout.
+     - ``test_refresh`` leave_2x_revoked
+   * - M18. The scheduler and timing unit testbenches and the DDR5 checker of
+       the unit tests still modelled one mode per sub-channel.
+     - testbench, medium
+     - The testbench wiring, the timing unit model and the checker follow the
+       mode of each rank.
+     - ``make test``
+   * - M19. Same-bank refresh, ``POSTPONE`` 0, ``REF_TREFI`` 1,000 to 1,100,
+       a rank leaving 2x mode with debts [0, 0, 1, 1] and 2x counts [even,
+       even, odd, odd]. The paying REFab leaves indexes 0 and 1 odd, their
+       extra REFsb pay nothing, and the MRW waits ``T_RFCSB`` after them, so
+       a second due point takes indexes 2 and 3 to 2, above ``POSTPONE`` + 1
+       (``RefreshDebtBelowLimit``). Older than the change.
+     - refresh limit, medium
+     - Leaving 2x mode, a REFab pays only while every index owes, and owing
+       indexes are otherwise paid by REFsb, odd counts first. The first form
+       of the fix, an owing odd index paid by REFsb, still failed one seed,
+       where a commit came during a round of REFsb with debts [0, 1, 1, 1]
+       and the REFab waited ``T_RFCSB``.
+     - ``test_mend_refresh`` leave_2x_same_bank_no_postpone (2 of 6 CI seeds
+       fail without the fix)
+   * - M20. Below a 2x interval of about 356 tCK (``REF_TREFI`` about 712
+       with the reset set) back-to-back REFab cannot keep up, so 2x mode
+       breaks the debt limit under load without any change.
+     - specification gap, low
+     - Stated in the interface specification (Refresh).
+     - not covered
+   * - M21. The rule text of the change.
+     - none
+     - Corrected for M12 and M19.
+     - not applicable

@@ -814,6 +814,13 @@ issued to it. It must stay between ``-REF_CTRL.PULLIN`` and
 ``REF_CTRL.POSTPONE`` + 1 at every tCK, and the device model flags any tCK at
 which it does not. A REFab pays one.
 
+Refreshes of one rank follow one another no closer than its ``T_RFC``
+rounded up to whole memory cycles (356 tCK for ``T_RFC2`` and 652 tCK for
+``T_RFC1`` of the reset timing set). A rank can therefore keep its debt within
+the limits only while the interval of its mode is longer than that, and a rank
+under load also needs the time to close its banks before each REFab. With the
+reset timing set, 2x mode needs a ``REF_TREFI`` above 712.
+
 The block refreshes a rank early, down to the pull-in limit, while nothing is
 queued for it, and gives an early refresh up when a request of the rank is
 queued before the REFab issues. While requests of the rank are queued, it
@@ -878,6 +885,9 @@ mode on its own while the other rank keeps serving:
    PREab.
 #. It gets REFab, in the old mode, until the debt of every index is at most
    0 (REFsb for single indexes where a REFab would pass the pull-in limit).
+   A rank that leaves 2x mode gets a REFab only while every index owes.
+   Otherwise it gets a REFsb for an index that owes, one with an odd count
+   first, which pays that index and evens its count at once.
 #. When it leaves 2x mode and some index has had an odd number of refreshes
    in 2x mode since the last mode write, it gets extra refreshes until every
    index has an even number: a REFab while all four indexes are odd, a REFsb
@@ -911,9 +921,23 @@ change at once. The rank still pays its debt and then gets an MRW of its own
 mode, with no extra refreshes, which comes with every debt at most 0 and, like
 any MRW of MR4, starts the rank's next interval.
 
-From the commit until every awake rank of the sub-channel has had its MRW,
-``T_RFC`` is the larger of ``T_RFC1`` and ``T_RFC2``. The commit completes
-then. A rank in self-refresh gets the MRW when it leaves (see
+Each rank is timed by the mode it is set to, that is the mode of the last
+MRW of MR4 that it got. Its ``T_RFC`` is ``T_RFC2`` from its MRW into 2x mode
+until its MRW out of it, and ``T_RFC1`` otherwise, and it gets REFsb only while
+it is set to 2x mode. During a change the two ranks of a sub-channel can
+therefore be timed differently, and each rank pays step 2 at the rate of its
+old mode. The ``T_RFC`` in force counts from the rank's last REFab, so after
+the MRW that leaves 2x mode the next command waits ``T_RFC1`` from the last
+REFab of 2x mode. This is up to ``T_RFC1`` - ``T_RFC2`` longer than DDR5
+needs, once per change.
+
+For example, with the reset timing set and ``REF_TREFI`` 1,096, a loaded rank
+leaving 2x mode with a debt of 3 gets a REFab every 356 tCK (``T_RFC2``
+rounded up to memory cycles) while its due points come every 548 tCK, so its
+debt falls by one about every 1,000 tCK.
+
+The commit completes once every awake rank of the sub-channel has had its
+MRW. A rank in self-refresh gets the MRW when it leaves (see
 `Self-refresh`_).
 
 Self-refresh

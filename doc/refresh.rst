@@ -49,6 +49,10 @@ Ports
      - out
      - ``out`` and ``asleep`` per rank (index ``2 * sc + rank``), ``ref_2x`` per
        sub-channel, ``setup_done``
+   * - ``rank_2x_o[sc][rank]``
+     - out
+     - Refresh mode each rank is set to, from its last MRW of MR4, for the
+       T_RFC and REFsb permissions of the timing unit
    * - ``scrub_valid_o``, ``scrub_ready_i``, ``scrub_o``
      - out, in, out
      - Patrol scrub requests to admission (``lmb_refresh_scrub``)
@@ -239,7 +243,15 @@ paying and an extra REFab would end just after the next due point, for ever. A
 due point that passes after the debt was paid is instead paid by an extra
 refresh still to come (a REFab while ``want`` and ``may`` hold, a REFsb while
 its index owes), and what is left at the MRW is carried. The extra refreshes
-and the MRW therefore wait ``T_RFC`` at most once each. A rank entering 2x
+and the MRW therefore wait ``T_RFC`` at most once each. While the rank pays,
+a REFab is used only while every index owes (``index_pays`` low), and the
+owing indexes are otherwise paid by REFsb, those with an odd count first. With
+same-bank refresh the debts of a rank differ by index, and a REFab waits
+``T_RFCSB`` after the rank's last REFsb and flips every count. With
+``POSTPONE`` 0 and a 2x interval near 500 tCK that wait, or the pairing REFsb
+of the indexes that did not owe and the ``T_RFCSB`` before the MRW, would let
+a second due point pass, which takes an index to a debt of 2, above the limit
+of 1. A rank entering 2x
 mode has no extra refreshes and still pays every due point before its MRW,
 because a debt carried into 2x mode doubles.
 

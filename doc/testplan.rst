@@ -1323,6 +1323,10 @@ each test in ``make test`` and the rest in ``make regress``.
      - The same with ``REF_TREFI`` 1,000 to 1,340, ``POSTPONE`` 2 to 4,
        ``PULLIN`` 0 to 4 and ``SAME_BANK`` 0 or 1, the 2x counts of some rank
        mixed at the commit with same-bank refresh
+   * - ``leave_2x_same_bank_no_postpone``
+     - ``REF_TREFI`` 1,000 to 1,100, ``POSTPONE`` 0, ``PULLIN`` 0 to 4,
+       ``SAME_BANK`` 1, full load, the 2x counts of some rank mixed at the
+       commit of 1x mode, so that every index must stay at a debt of at most 1
    * - ``enter_2x_full_load``, ``enter_2x_full_load_same_bank``
      - ``REF_TREFI`` 1,000 to 1,340, ``POSTPONE`` 3 or 4, ``PULLIN`` 0 to 4,
        ``SAME_BANK`` 0 or 1. One rank is idle and pulled in until the commit
@@ -1330,6 +1334,11 @@ each test in ``make test`` and the rest in ``make regress``.
        at a debt of ``POSTPONE``, and is loaded from then on. The idle rank
        must get its MRW into 2x mode while the other still pays, and then
        keeps its debt under load at the 2x rate
+   * - ``steady_2x_full_load``
+     - ``REF_TREFI`` 1,000, ``POSTPONE`` 2 to 4, ``PULLIN`` 0 to 4, full load
+       on all four ranks from bring-up, 2x committed, 1,000 memory cycles of
+       the load in 2x mode, then every request must be answered. It is an
+       expected failure (README, Known issues)
 
 
 Bank hold, refresh limit and scrub rate corner cases

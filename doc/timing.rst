@@ -37,13 +37,13 @@ Ports
      - Memory clock and reset
    * - ``cfg_i``
      - in
-     - Active settings. Per sub-channel ``timing``, ``timing_prev``,
-       ``timing_window`` and ``ref_2x``, channel wide ``t_pd``, ``t_zqcal`` and
-       ``t_zqlat`` of ``power``
-   * - ``ref_2x_i[sc]``
+     - Active settings. Per sub-channel ``timing``, ``timing_prev`` and
+       ``timing_window``, channel wide ``t_pd``, ``t_zqcal`` and ``t_zqlat`` of
+       ``power``
+   * - ``rank_2x_i[sc][rank]``
      - in
-     - Refresh mode the DRAM is set to (``rank_stat.ref_2x`` of the
-       maintenance unit)
+     - Refresh mode each rank is set to (``rank_2x_o`` of the maintenance
+       unit)
    * - ``cmd_i[sc]``
      - in
      - Commands issued in this cycle, slot 0 at tCK phase 0 and slot 1 at phase 2
@@ -155,14 +155,14 @@ command can also give new ones:
 * A ZQCal Latch permits MPC without T_ZQCAL.
 
 Both sets read the same bound registers in the same cycle, so the swap
-window and the T_RFC choice apply to ``ok_ahead_o`` exactly as to ``ok_o``.
+window and the T_RFC of each rank apply to ``ok_ahead_o`` exactly as to ``ok_o``.
 Its limits are, however, one cycle older than those of the ``ok_o`` value that
 it stands for. When a limit gets longer, it would permit for one cycle what
 that ``ok_o`` denies. We avoid this with a second copy of the rank bounds
-and the refresh mode: in the permission stage after the bounds change,
+and the refresh modes: in the permission stage after the bounds change,
 ``ok_ahead_o`` permits nothing. This is conservative, and it also denies
 every pick for one cycle when a limit gets shorter, for example when the
-swap window closes, or when the refresh mode changes. The limits change only
+swap window closes, or when the refresh mode of a rank changes. The limits change only
 at a reconfiguration, so the loss is one cycle of picks for each.
 
 Limits
@@ -199,10 +199,19 @@ The same stage raises T_CCD_S, T_CCD_L, T_CCD_L_WR, T_RTR_RANK and
 T_WTW_RANK to at least 8 tCK, because the write buffer and the read return
 path take column commands of a sub-channel at most one BL16 burst apart.
 
-T_RFC is T_RFC1 in 1x mode and T_RFC2 in 2x mode, taken from ``ref_2x_i``.
-While ``cfg_i.sc[sc].ref_2x`` differs from ``ref_2x_i`` a refresh-mode change
-is under way, a REFab may be in either mode, and T_RFC is the larger of the
-two. REFsb is permitted only while ``ref_2x_i`` is high.
+T_RFC is T_RFC1 for a rank in 1x mode and T_RFC2 for a rank in 2x mode,
+taken from its bit of ``rank_2x_i``, and REFsb is permitted to a rank only
+while its bit is high. During a refresh-mode change the ranks of a
+sub-channel change mode one at a time, so each rank has its own T_RFC bound,
+registered with the other rank bounds. The bound follows the rank's present
+mode, not the mode of its last REFab. After an MRW that leaves 2x mode the rank
+is therefore held to T_RFC1 from its last REFab, up to T_RFC1 - T_RFC2 longer
+than DDR5 needs. An MRW waits T_RFC after the last REFab, so the shorter bound
+after an MRW into 2x mode never permits a command too early. The maintenance
+unit changes a rank's bit in the cycle its MRW is on ``cmd_i``, and like a
+limit change it reaches ``ok_o`` for an issue in the fourth cycle after the
+MRW. A ``T_MRD`` of 15 tCK or more, which DDR5 requires, keeps the rank idle
+until then.
 
 Permissions
 -----------

@@ -251,8 +251,10 @@ built or a weakness that was found, with its reason.
 | A maintenance offer can be passed over by the other rank's | Each sub-channel shows one offer, and the offer shown keeps its place until it is withdrawn or only the other rank's command is permitted. An offer whose command becomes permitted while the other rank's offer holds the place waits for that offer's grant, and gets its place at most three memory cycles later, so it issues up to three cycles later than the bound above (Command scheduler, Maintenance commands). In `test_maint_delay` (`make test` of commit 730cb82) six of 645 maintenance commands were passed over so, and got their place one or two cycles later. `test_maint_delay[all]` checks the place and the delay of every offer, including those that wait unseen behind the other rank's, which it reads inside `lmb_refresh_sc`. The bound holds while the waiting command stays permitted. An offer whose permission lapses before its grant can lose its place again to a permitted offer of the other rank and wait once more, and no test has reached that case. From the RTL, a rank held for its sequence gets no command that could take a permission back, so such a lapse needs a timing commit that lengthens a limit or, under same-bank refresh, a command to another bank index of the rank that was decided before the yield. Once the permission is back, the offer again waits for at most one grant of the other rank, so no rank starves, but the total wait is neither bounded in the scheduler document nor tested. |
 | Separate requests to one bank 20 tCK apart | The bursts of one request issue at the slot-rounded T_CCD_L (12 tCK for reads, T_CCD_L_WR of 44 tCK for writes at the reset timing), but two requests to one bank are 20 tCK apart, because stage one of the queues names the next winner of a bank only after the previous entry has been removed. `test_perf` single_bank_stream measures 256-byte reads to one bank against the 66.7% of the data bus that the DRAM allows and fails its floor of 95% of that limit, scaled down by the time a refresh held the rank (`STREAM_TOLERANCE` in `dv/top/test_perf.py`, figure `single_bank_read_stream`). It stays in the suite as an expected failure. The default address map spreads consecutive blocks over sub-channels, ranks and banks, so the random and sequential figures are not affected. |
 | Look-ahead permissions pause after a bound change | In the cycle after any change of the timing bounds or the refresh mode (a swap window opening or closing, a power or refresh-rate commit), `ok_ahead_o` of lmb_timing permits nothing, so the scheduler's pick stage loses one cycle of picks at each such change. The issue stage still checks `ok_o`, so no limit is broken. The assertion that the next `ok_o` permits nothing that `ok_ahead_o` refused is checked per rank and skips a rank that had a command. The finer rule per command is checked only by the timing unit's testbench. |
-| Refresh-mode change with a 2x interval near T_RFC | From the commit until every awake rank of the sub-channel has had its MRW, every REFab is held to the larger of T_RFC1 and T_RFC2, so a rank in 2x mode pays its debt down (step 2 of the interface specification, Refresh mode) by only the part of each 2x interval left over from T_RFC and about four memory cycles of offer and issue. In runs of the refresh unit with a scratch stand-in that grants as the scheduler does, outside the project's tests, leaving 2x mode under load did not end within 8,000 memory cycles at `REF_TREFI` 1,304 (`POSTPONE` 2) and 1,320 (`POSTPONE` 3), took about 5,500 memory cycles at 1,400 (`POSTPONE` 4), and at 1,000 the debt passed `POSTPONE` + 1 (`RefreshDebtBelowLimit`). A ZQCal Start or Latch that falls due waits for the change. The project's tests with such intervals (`test_refresh` leave_2x_near_rfc at 1,370 to 1,400 with `POSTPONE` 1 or 2, `test_mend_refresh` leave_2x_short at 1,340 to 1,400 with idle ranks) pass. Timing each REFab by the mode of its own rank would remove the wait, and no change of the timing unit has been tried. The register document gives no lower bound on `REF_TREFI`. |
-| Entering 2x mode with REF_TREFI below about twice T_RFC1 | A rank that has had its MRW into 2x mode is still held to the larger T_RFC until the other rank of its sub-channel has had its own, so with a 2x interval shorter than T_RFC1 its debt rises while the other rank is still paying. In the same scratch runs, with `REF_TREFI` 680 to 708 and `POSTPONE` 2 under load, the debt of the first rank reached 4, above `POSTPONE` + 1, in 1 of 4 seeds at 708, 4 of 4 at 690 and 2 of 4 at 680. No project test runs the change into 2x mode below 2,608 tCK. |
+| A rank held to T_RFC1 after leaving 2x mode | Each rank's `T_RFC` bound follows the mode it is set to, not the mode of its last REFab, so after the MRW that leaves 2x mode the rank's next command waits `T_RFC1` from its last REFab of 2x mode. With the reset timing set that is 263 tCK longer than DDR5 needs (`T_MRD` after the MRW), once per rank and change, and a rank woken from self-refresh after a change out of 2x mode waits it before its exit REFab. |
+| A T_MRD below 15 tCK leaves two cycles on the old mode | A rank's new mode reaches the timing permissions for commands from the fourth memory cycle after its MRW. A `T_MRD` of 15 tCK or more keeps the rank idle until then, and DDR5 requires at least 16, but the register takes any value, and with a shorter one a command in the two cycles before is still timed by the old mode, a REFsb to a rank just set to 1x mode included, which only the maintenance sequencer keeps off the bus. |
+| 2x mode under full load at a 2x interval near T_RFC2 serves nothing | A rank kept busy at its refresh limit gets one REFab per interval, each after its banks are closed, and serves only between the end of one REFab and the next due point. With `REF_TREFI` 1,000 in 2x mode (a 500 tCK interval against 356 tCK of `T_RFC2`) that gap is shorter than an ACT, `T_RCD` and a column command, so under the full load of `test_mend_refresh` steady_2x_full_load (100 requests outstanding on all four ranks) no RD or WR reaches the held ranks, their requests fill the read queue, and admission stops for every rank. The test is an expected failure. The full-load cases of mode changes leave 2x mode within 3,000 memory cycles of entering it, and the held requests are then served. The shortest interval at which the gap suffices was not measured, and paying more than one refresh per hold, which would widen the gap, has not been tried. |
+| Read delay from self-refresh after a mode change not stated | The interface specification (Power-down) gives the delay of a read to a rank in self-refresh as `T_XS`, the `T_RFC` of the exit refresh and about four memory cycles. A rank woken after a change of the refresh mode also gets its extra refreshes and MRW before the exit refresh, which the text leaves out. |
 | Early WR read from the command bus | lmb_wdata reads the SRAM in the WR's own cycle, addressed from the scheduler's command register, so that register still reaches the bank enables and addresses and the fill and forward state in one cycle. No output of lmb_wdata depends on it, because the write data waits in a two-entry queue whose ready is registered, and each fill is done one cycle later for it (Write buffer). In `make synth SYNTH_TOPS=lmb_wdata` on the `lmb_wdata` RTL of commit cd63dfa, which differs from this version in assertions only, the worst path starts at `cmd_i` and has +405.7 ps, against -21.9 ps to `wdat_ready_o` on the RTL before that commit. In the whole-design `make synth` of 5362aba the worst path ending in lmb_wdata has +841.9 ps, from the scheduler's command register. |
 | Power-down waits a little longer than needed | No PDE is decided until CL + 11 tCK after the rank's last RD and T_WR + 3 tCK after its last WR, rounded up to memory cycles, plus three cycles of the offer pipeline, a few cycles past the DDR5 minimum that the specification states. |
 | ZQCal Start can be late by one refresh | A due ZQCal Start goes ahead of any refresh that has room, but a refresh already under way finishes first, so the Start can come up to T_WR + T_RP + T_RFC after it fell due. |
@@ -317,7 +319,7 @@ built or a weakness that was found, with its reason.
 | Reduced-size starvation test in make regress only | `test_mend_sched` meeting_marks runs the one-bank rounds with T_RCD 80 above T_RAS 71 and water marks 8 and 8 under each page policy on seeds 1 to 3 at full size. `test_reduced_marks` runs the same rounds on the 8-slot lmb_top of `make synth-gate` under each policy, with marks 11 and 16 (seeds 1 to 3) and with the reset marks 8 and 24 (seeds 4 to 6). Its model took 373 CPU s to build with an empty compiler cache, so it runs in `make regress` only and `make ci` does not run it. Every mark pair of a top-level starvation test acts as 8 and 8. Marks that leave a gap, crossing marks and a high mark of 0 have no top-level starvation test at either size. The rounds end at the last response, and a write completes at admission, so writes still in their slots then are not followed to the bus. The idle-timeout case uses 32 memory cycles, above T_RCD; an idle time below T_RCD is tried only in the scheduler unit tests. |
 | Only an all-zero head word is fill | A head word of type 0 with any other bit set is not fill but a packet fault (`ERR_PKT_FAULT`), and the decoder discards its class's stream up to the next marked head, as the interface specification (Packets, Errors) states. A host that sends type 0 with stray bits as fill loses the rest of that flit's packets of the class. |
 | Device model near a due point at a change of the refresh mode | When an extra refresh or the MRW of an awake rank leaving 2x mode comes within 16 tCK of a due point, the device model of the testbench cannot tell whether the block counted that point before the command, so it keeps both debts and flags only when both break a limit. The 16 tCK is the block's issue delay, not a figure of the interface specification. A carry that the block makes one too small stays within `POSTPONE` + 1 under load and is caught only if a later pull-in shows it. The model accepts any MRW after SRX that changes the rank's refresh mode and leaves the check that a commit changed `REF_CTRL.MODE_2X` to the tests (`test_mend` sleep_through_1x checks the operand). |
-| A commit that restores the refresh mode during a change | A rank whose committed mode returns to its own before its MRW pays its debt and gets an MRW of its own mode, which starts its next interval, as the interface specification (Refresh mode) states. The device model of the top-level testbench ignores an MRW that keeps the mode, so its due points and the block's part after such a commit, and only the refresh unit test (`test_refresh` leave_2x_revoked) runs the case. When the commit falls in the cycle in which the MRW of the first change is granted, the rank records the mode it wrote, but the interval it starts and the carry of its debt follow the committed mode until its next MRW, which comes at once. The unit test steps around that cycle, so no test reaches it. |
+| A commit that restores the refresh mode during a change | A rank whose committed mode returns to its own before its MRW pays its debt and gets an MRW of its own mode, which starts its next interval, as the interface specification (Refresh mode) states. The device model of the top-level testbench restarts the interval at such an MRW and flags it when a debt is still owed, but no top-level test makes such a commit, and only the refresh unit test (`test_refresh` leave_2x_revoked) runs the case. When the commit falls in the cycle in which the MRW of the first change is granted, the rank records the mode it wrote, but the interval it starts and the carry of its debt follow the committed mode until its next MRW, which comes at once. The unit test steps around that cycle, so no test reaches it. |
 | lmb_admit alone misses the memory clock at full size | `make synth SYNTH_TOPS=lmb_admit` at full size gives -107.4 ps at the slow corner on 256 endpoints from `u_tags/pend_o` to `u_slots/rwait_q`, both on the source copy of 2026-12-23 03:59:01 UTC, whose `lmb_admit` is that of this version (93,997 cells), and on a copy of the sources of 29b1ef0, before the scrub-hold change (93,969 cells), neither with the crossing bounds. In the whole-design `make synth` of 5362aba the same paths have +98.3 ps, and the layout of lmb_admit at its layout size (16 slots, source copy of 2026-12-23 06:45:59 UTC) has +57.0 ps (Physical design). The read-wait adder tree of a new slot is the deepest path of the memory clock. |
 | Two-core CI time not measured for this version | The `.ci/run` of commit 4dbeb76 took 1,393 s with 8,684 CPU s in `make ci` on eight cores shared with a layout on four flow threads. Were 8,684 CPU s the cost of a run alone, two cores would need about 4,350 s, below the 7,000 s that CI has there, but no run of this version was held to two cores. An earlier version with 5,316 CPU s took 2,667 s on two cores. |
 | One burst chain at a time | A pick that issues beside a running chain does not start a chain of its own, and when a maintenance offer is granted and the chain may use only the offer's slot, no column issues in that cycle. The cover property `c_column_waits_for_offer` of the issue stage marks that cycle. The scheduler unit test `test_column_waits_for_offer` reaches it (10 hits in the coverage of `make ci`) with T_PPD raised to 10, and checks that the waiting read's bursts all issue in order. |
