@@ -39,6 +39,7 @@ module lmb_refresh_rank
     output logic                    paid_o,          // the granted REFab pays debt
     output logic       [NUM_BA-1:0] index_paid_o,    // the granted REFsb pays its index
     output logic                    mode_written_o,  // the granted MRW sets the mode
+    output logic                    written_2x_o,    // mode that the granted MRW writes
     output logic                    mode_2x_o,
     output logic       [NUM_BA-1:0] refreshed_o,     // indexes of a granted refresh
     output logic                    frozen_o,
@@ -374,6 +375,7 @@ module lmb_refresh_rank
   assign hold_o = !(state_q inside {RANK_RUN, RANK_SB_REFRESH, RANK_READY});
   assign paid_o = took_refab && offer_q.pays;
   assign mode_written_o = took_mrw;
+  assign written_2x_o = offer_q.op[MR_REFRESH_2X_BIT];
   assign mode_2x_o = mode_q;
   assign asleep_o = (state_q == RANK_ASLEEP) || (state_q == RANK_EXIT);
   // The cycle of the SRE on cmd_o still counts, and so does the cycle of the SRX

@@ -39,24 +39,23 @@ module lmb_refresh_sc
   localparam int unsigned RANK_BANKS = BANKS_PER_RANK;
 
   // Due points per rank, at the interval of the mode the rank is in
-  logic [NUM_RANKS-1:0] mode_2x, mode_written;
-  logic [NUM_RANKS-1:0][LEFT_W-1:0] interval, left_q, left_d;
-  logic [LEFT_W-1:0] interval_new;
+  logic [NUM_RANKS-1:0] mode_2x, mode_written, written_2x, interval_short;
+  logic [NUM_RANKS-1:0][LEFT_W-1:0] interval, interval_new, left_q, left_d;
   logic [NUM_RANKS-1:0] due, due_soon;
-
-  assign interval_new = cfg_i.ref_2x ? LEFT_W'(cfg_i.t_refi >> 1) : LEFT_W'(cfg_i.t_refi);
 
   // A due point falls in this cycle when fewer than four tCK are left, and the next one
   // is an interval after it. A mode write starts the interval of the new mode.
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
       interval[r] = mode_2x[r] ? LEFT_W'(cfg_i.t_refi >> 1) : LEFT_W'(cfg_i.t_refi);
+      interval_new[r] = written_2x[r] ? LEFT_W'(cfg_i.t_refi >> 1) : LEFT_W'(cfg_i.t_refi);
+      interval_short[r] = interval[r] < LEFT_W'(PHASES);
       due[r] = traffic_en_i && (left_q[r] < LEFT_W'(PHASES));
       due_soon[r] = left_q[r] < LEFT_W'(3 * PHASES);
       if (!traffic_en_i) begin
         left_d[r] = (r == 0) ? interval[r] : interval[r] + (interval[r] >> 1);
       end else if (mode_written[r]) begin
-        left_d[r] = interval_new;
+        left_d[r] = interval_new[r];
       end else if (due[r]) begin
         left_d[r] = interval[r] - LEFT_W'(PHASES) + LEFT_W'(left_q[r][1:0]);
       end else begin
@@ -153,6 +152,7 @@ module lmb_refresh_sc
         .paid_o        (paid[r]),
         .index_paid_o  (index_paid[r]),
         .mode_written_o(mode_written[r]),
+        .written_2x_o  (written_2x[r]),
         .mode_2x_o     (mode_2x[r]),
         .refreshed_o   (refreshed[r]),
         .frozen_o      (frozen[r]),
@@ -210,9 +210,8 @@ module lmb_refresh_sc
     maint_o.bank_hold = bank_hold;
   end
 
-  // Debt across a mode write. A debt of at most 0 restarts at 0. A positive one, which only
-  // a rank leaving self-refresh can have, counts twice in 2x mode and half, rounded up, in
-  // 1x mode.
+  // Debt across a mode write. A debt of at most 0 restarts at 0, and a positive one counts
+  // twice in 2x mode and half, rounded up, in 1x mode.
   function automatic debt_t carried(debt_t debt, logic to_2x);
     debt_t result;
     if (debt <= 0) result = '0;
@@ -258,7 +257,7 @@ module lmb_refresh_sc
       // Outcomes
       kept = (add && debt_q[index] == DEBT_MAX) ? DEBT_MAX : debt_q[index] + debt_t'(add);
       spent = debt_q[index] + debt_t'(add) - debt_t'(1);
-      carry = carried(debt_q[index], cfg_i.ref_2x);
+      carry = carried(debt_q[index], written_2x[r]);
 
       if (!traffic_en_i) begin
         debt_d[index] = '0;
@@ -369,7 +368,7 @@ module lmb_refresh_sc
   `LMB_ASSERT(RefreshDebtAboveFloor, !under_limit, clk_i, rst_ni)
 `endif
 
-  `LMB_ASSERT(RefreshIntervalLong, !traffic_en_i || interval_new >= LEFT_W'(PHASES), clk_i, rst_ni)
+  `LMB_ASSERT(RefreshIntervalLong, !traffic_en_i || interval_short == '0, clk_i, rst_ni)
   `LMB_ASSERT(MaintOfferPermitted, !maint_o.valid || maint_o.ok == offer_slots[chosen], clk_i,
               rst_ni)
   `LMB_ASSERT(MaintOfferKept, offer_waits |=> !shown_ok || maint_o.cmd.rank == shown_q, clk_i,
