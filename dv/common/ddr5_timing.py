@@ -50,6 +50,11 @@ COLUMN_SPACING_MIN = 8
 MPC_ZQCAL_START = 0x05
 MPC_ZQCAL_LATCH = 0x04
 
+# MRW operand: mode register address in bits 15:8, value in bits 7:0. MR4 OP[4] selects the
+# 2x refresh mode.
+MR4 = 4
+MR4_REFRESH_2X = 1 << 4
+
 # Commands that hold CA for two tCK
 TWO_CYCLE = {"ACT", "RD", "WR", "MRW"}
 
@@ -94,6 +99,8 @@ class _Rank:
         self.t_zq_latch = None
         self.zq_open = False  # a ZQCal Start not latched yet
         self.paid = [0] * NUM_BA  # refreshes issued per bank index
+        self.mode_2x = False  # refresh mode of the last MRW of MR4
+        self.refab_2x = False  # refresh mode of the last REFab
 
 
 class Ddr5TimingChecker:
@@ -103,21 +110,32 @@ class Ddr5TimingChecker:
     their reset values. Refresh settings use the field names MODE_2X, SAME_BANK,
     POSTPONE, PULLIN and REF_TREFI. Every check compares the time since the
     earlier command with the limit active at the later command.
+
+    Each rank has its own refresh mode. It starts as MODE_2X and follows every MRW of
+    MR4 that the rank gets, or set_rank_mode for a bench that drives the mode without
+    MRW. REFsb is legal only to a rank in 2x mode, and T_RFC after a REFab is that of
+    the mode the REFab was issued in, as DDR5 has it. With rfc_current_mode it is that
+    of the rank's mode at the later command instead, the stricter rule of the timing
+    unit (Timing unit, Limits). The refresh count of refresh_start uses the interval of
+    MODE_2X for every rank.
     """
 
-    def __init__(self, limits=None, refresh=None, num_sc=2, num_ranks=2, power=None):
+    def __init__(self, limits=None, refresh=None, num_sc=2, num_ranks=2, power=None,
+                 rfc_current_mode=False):
         self.limits = dict(RESET_LIMITS)
         self.limits.update(limits or {})
         # Power-down and ZQ limits of POWER_CTRL and ZQ_CTRL, in tCK; 0 leaves them out
         self.power = {"T_PD": 0, "T_ZQCAL": 0, "T_ZQLAT": 0}
         self.power.update(power or {})
-        # Refresh mode change pending: REFab may be in either mode and REFsb is illegal
-        self.mode_changing = False
+        self.rfc_current_mode = rfc_current_mode
         self.refresh = dict(RESET_REFRESH)
         self.refresh.update(refresh or {})
         self.num_sc = num_sc
         self.num_ranks = num_ranks
         self.ranks = [[_Rank() for _ in range(num_ranks)] for _ in range(num_sc)]
+        for sc_ranks in self.ranks:
+            for state in sc_ranks:
+                state.mode_2x = bool(self.refresh["MODE_2X"])
         self.last_tck = [None] * num_sc
         self.last_width = [1] * num_sc
         self.ref_start = None
@@ -132,6 +150,19 @@ class Ddr5TimingChecker:
         if unknown:
             raise KeyError(f"unknown limits {sorted(unknown)}")
         self.limits.update(limits)
+
+    def set_rank_mode(self, sc, rank, mode_2x):
+        """Refresh mode of one rank from the next call on, as an MRW of MR4 would set it."""
+        self.ranks[sc][rank].mode_2x = bool(mode_2x)
+
+    def rank_mode(self, sc, rank):
+        return self.ranks[sc][rank].mode_2x
+
+    def refresh_cycle(self, sc, rank, lim):
+        """T_RFC in tCK from the last REFab of the rank, with the limits lim."""
+        state = self.ranks[sc][rank]
+        mode_2x = state.mode_2x if self.rfc_current_mode else state.refab_2x
+        return lim["T_RFC2"] if mode_2x else lim["T_RFC1"]
 
     def refresh_start(self, tck, refresh=None):
         """Start counting refreshes due for every rank at tCK tck."""
@@ -227,10 +258,7 @@ class Ddr5TimingChecker:
         errors = []
 
         # Rank-wide limits and power state
-        rfc = lim["T_RFC2"] if self.refresh["MODE_2X"] else lim["T_RFC1"]
-        if self.mode_changing:
-            rfc = max(lim["T_RFC1"], lim["T_RFC2"])
-        if short(tck, state.t_refab, rfc):
+        if short(tck, state.t_refab, self.refresh_cycle(sc, rank, lim)):
             errors.append("T_RFC")
         if short(tck, state.t_mrw, lim["T_MRD"]):
             errors.append("T_MRD")
@@ -316,7 +344,7 @@ class Ddr5TimingChecker:
                                                         self.power["T_ZQCAL"]):
                 errors.append("T_ZQCAL")
         elif cmd == "REFSB":
-            if not self.refresh["MODE_2X"]:
+            if not state.mode_2x:
                 errors.append("REFsb in 1x mode")
 
             for g in range(NUM_BG):
@@ -389,6 +417,7 @@ class Ddr5TimingChecker:
                         bank.open, bank.auto, bank.t_pre = False, False, tck
         elif cmd == "REFAB":
             state.t_refab = tck
+            state.refab_2x = state.mode_2x
             state.paid = [paid + 1 for paid in state.paid]
             self._refresh_floor(tck, sc, rank)
         elif cmd == "REFSB":
@@ -398,6 +427,8 @@ class Ddr5TimingChecker:
                 self._refresh_floor(tck, sc, rank)
         elif cmd == "MRW":
             state.t_mrw = tck
+            if op >> 8 == MR4:
+                state.mode_2x = bool(op & MR4_REFRESH_2X)
         elif cmd == "MPC":
             if op & 0xFF == MPC_ZQCAL_START:
                 state.t_zq_start, state.zq_open = tck, True

@@ -2,17 +2,23 @@
 
 import pytest
 
-from ddr5_timing import RESET_LIMITS, Ddr5TimingChecker, TimingViolation
+from ddr5_timing import MR4, MR4_REFRESH_2X, RESET_LIMITS, Ddr5TimingChecker, TimingViolation
 
 # Opens bank (0, bg, ba) of rank 0 at tCK 0 and waits T_RCD
 OPEN = [(0, "ACT", {})]
 
 
-def run(steps, limits=None, refresh=None):
-    checker = Ddr5TimingChecker(limits, refresh)
+# MRW operands of MR4 for the two refresh modes
+MR4_1X = MR4 << 8
+MR4_2X = MR4 << 8 | MR4_REFRESH_2X
+
+
+def run(steps, limits=None, refresh=None, **options):
+    checker = Ddr5TimingChecker(limits, refresh, **options)
     for tck, cmd, fields in steps:
         checker.command(tck, fields.get("sc", 0), fields.get("rank", 0), cmd,
-                        fields.get("bg", 0), fields.get("ba", 0), ap=fields.get("ap", False))
+                        fields.get("bg", 0), fields.get("ba", 0), ap=fields.get("ap", False),
+                        op=fields.get("op", 0))
     return checker
 
 
@@ -128,6 +134,70 @@ def test_power_states():
 def test_refsb_only_in_2x():
     with pytest.raises(TimingViolation, match="1x mode"):
         run([(0, "REFSB", {})])
+
+
+def test_ranks_in_different_modes():
+    # Rank 1 goes to 2x mode with its MRW, rank 0 stays in 1x mode
+    setup = [(0, "MRW", {"rank": 1, "op": MR4_2X}), (40, "REFAB", {}), (42, "REFAB", {"rank": 1})]
+    checker = run(setup + [(42 + 353, "ACT", {"rank": 1}), (40 + 650, "ACT", {})])
+    assert (checker.rank_mode(0, 0), checker.rank_mode(0, 1)) == (False, True)
+    with pytest.raises(TimingViolation, match="T_RFC"):
+        run(setup + [(42 + 352, "ACT", {"rank": 1})])
+    with pytest.raises(TimingViolation, match="T_RFC"):
+        run(setup + [(40 + 649, "ACT", {})])
+    # REFsb goes to the 2x rank only
+    run(setup + [(42 + 353, "REFSB", {"rank": 1, "ba": 2})])
+    with pytest.raises(TimingViolation, match="1x mode"):
+        run(setup + [(40 + 650, "REFSB", {"ba": 2})])
+    # The other sub-channel keeps its own modes
+    with pytest.raises(TimingViolation, match="1x mode"):
+        run(setup + [(100, "REFSB", {"sc": 1, "rank": 1})])
+
+
+def test_rfc_of_the_refab_mode():
+    # T_RFC2 after a REFab in 2x mode, T_RFC1 after one in 1x mode
+    refresh = {"MODE_2X": 1}
+    run([(0, "REFAB", {}), (353, "ACT", {})], refresh=refresh)
+    run([(0, "MRW", {"op": MR4_1X}), (31, "REFAB", {}), (31 + 650, "ACT", {})], refresh=refresh)
+    with pytest.raises(TimingViolation, match="T_RFC"):
+        run([(0, "MRW", {"op": MR4_1X}), (31, "REFAB", {}), (31 + 649, "ACT", {})],
+            refresh=refresh)
+    # A write of another mode register keeps the mode
+    run([(0, "MRW", {"op": 2 << 8}), (31, "REFAB", {}), (31 + 353, "ACT", {})], refresh=refresh)
+    with pytest.raises(TimingViolation, match="1x mode"):
+        run([(0, "MRW", {"op": MR4_1X}), (31, "REFSB", {})], refresh=refresh)
+
+
+def test_rfc_after_leaving_2x():
+    # The MRW out of 2x mode leaves T_RFC2 from the REFab issued in 2x mode
+    steps = [(0, "REFAB", {}), (353, "MRW", {"op": MR4_1X})]
+    checker = run(steps + [(384, "ACT", {})], refresh={"MODE_2X": 1})
+    assert not checker.rank_mode(0, 0)
+    with pytest.raises(TimingViolation, match="T_MRD"):
+        run(steps + [(383, "ACT", {})], refresh={"MODE_2X": 1})
+    # The rule of the timing unit takes T_RFC1 of the rank's new mode instead
+    run(steps + [(650, "ACT", {})], refresh={"MODE_2X": 1}, rfc_current_mode=True)
+    with pytest.raises(TimingViolation, match="T_RFC"):
+        run(steps + [(649, "ACT", {})], refresh={"MODE_2X": 1}, rfc_current_mode=True)
+
+
+def test_rank_mode_set_by_bench():
+    checker = Ddr5TimingChecker()
+    checker.set_rank_mode(1, 0, True)
+    checker.command(0, 1, 0, "REFSB", ba=3)
+    with pytest.raises(TimingViolation, match="1x mode"):
+        checker.command(2, 1, 1, "REFSB", ba=3)
+    # A REFab keeps the T_RFC of its own mode when the mode is set after it
+    checker.command(10, 1, 1, "REFAB")
+    checker.set_rank_mode(1, 1, True)
+    assert checker.violations(10 + 353, 1, 1, "ACT") == ["T_RFC"]
+    checker.command(10 + 650, 1, 1, "ACT")
+    # With the rule of the timing unit the bound follows the mode set since the REFab
+    checker = Ddr5TimingChecker(rfc_current_mode=True)
+    checker.command(0, 0, 1, "REFAB")
+    assert checker.violations(353, 0, 1, "ACT") == ["T_RFC"]
+    checker.set_rank_mode(0, 1, True)
+    checker.command(353, 0, 1, "ACT")
 
 
 def test_command_bus_overlap():

@@ -634,14 +634,11 @@ async def mode_changes(dut, seed, same_bank):
         bench.busy = [[bench.rng.random() < 0.7 for _ in range(NUM_RANKS)] for _ in range(NUM_SC)]
         await bench.run(bench.rng.randrange(300, 700))
         bench.settings["mode_2x"] = not bench.settings["mode_2x"]
-        bench.checker.mode_changing = True
         bench.apply()
         want = int(bench.settings["mode_2x"])
         await bench.until(lambda: bench.rank_stat["ref_2x"] == 3 * want, 600,
                           f"change {step} to mode {want}")
         assert all(mode == want for mode in bench.rank_mode.values())
-        bench.checker.mode_changing = False
-        bench.checker.refresh["MODE_2X"] = want
         bench.checker.refresh["SAME_BANK"] = int(want and same_bank)
     await bench.run(600)
     # One MRW per rank in the rank setup, then one per rank and change
@@ -809,7 +806,6 @@ async def return_after_mode_change(dut):
         await bench.until(lambda: sleeper in bench.asleep, 400, f"SRE of {sleeper}")
         await bench.run(bench.rng.randrange(100, 300))
         bench.settings["mode_2x"] = not bench.settings["mode_2x"]
-        bench.checker.mode_changing = True
         bench.apply()
         want = int(bench.settings["mode_2x"])
         awake = [key for key in bench.rank_mode if key != sleeper]
@@ -824,8 +820,6 @@ async def return_after_mode_change(dut):
         extras = bench.after_srx[sleeper][:-2]
         assert all(name in ("REFAB", "REFSB") for name in extras), bench.after_srx[sleeper]
         await bench.until(lambda: bench.rank_stat["ref_2x"] == 3 * want, 20, "mode of both ranks")
-        bench.checker.mode_changing = False
-        bench.checker.refresh["MODE_2X"] = want
     await bench.run(500)
     assert bench.issued.get("SRX", 0) == 2
 
@@ -870,7 +864,6 @@ async def sleep_through_rate_change(dut, seed, same_bank):
             raise AssertionError(f"no SRE with {target} 2x counts in 20 tries")
         await bench.run(bench.rng.randrange(20, 200))
         bench.settings["mode_2x"] = False
-        bench.checker.mode_changing = True
         bench.apply()
         awake = [key for key in bench.rank_mode if key != sleeper]
         await bench.until(lambda: all(bench.rank_mode[key] == 0 for key in awake), 600,
@@ -885,18 +878,13 @@ async def sleep_through_rate_change(dut, seed, same_bank):
         expect = {"even": [], "odd": ["REFAB"]}.get(target, ["REFSB"] * sum(odd))
         assert extras == expect, f"2x counts {odd} at the SRE, extra refreshes {extras}"
         print(f"sleep_through_rate_change: 2x counts {odd} at the SRE, then SRX, {extras}, MRW")
-        bench.checker.mode_changing = False
-        bench.checker.refresh["MODE_2X"] = 0
         bench.checker.refresh["SAME_BANK"] = 0
         # Back to 2x for the next round
         await bench.run(bench.rng.randrange(50, 200))
         bench.settings["mode_2x"] = True
-        bench.checker.mode_changing = True
         bench.apply()
         await bench.until(lambda: all(mode == 1 for mode in bench.rank_mode.values()), 600,
                           f"change {step} back to 2x")
-        bench.checker.mode_changing = False
-        bench.checker.refresh["MODE_2X"] = 1
         bench.checker.refresh["SAME_BANK"] = int(same_bank)
 
 
@@ -1149,16 +1137,17 @@ ISSUE_CYCLES = 8
 
 def change_bounds(bench, debt, leaving):
     """Bounds in tCK of a mode change of a rank that owes debt at the commit: from the commit
-    to the debt paid down to at most 0, and from then on to the MRW. The REFab that pay the
-    debt down come T_RFC plus the issue apart and pay one each, while a due point adds one
-    every interval. Before the first of them a refresh may be under way and the banks are
+    to the debt paid down to at most 0, and from then on to the MRW. The rank is refreshed in
+    its old mode until its MRW, so T_RFC is T_RFC2 when it leaves 2x mode and T_RFC1 when it
+    enters it. The REFab that pay the debt down come T_RFC plus the issue apart and pay one
+    each, while a due point adds one every interval. Before the first of them a refresh may be under way and the banks are
     closed. After the debt is paid down, a refresh under way and one due point that passed
     before the rank began its change can cost a REFab each. Leaving 2x mode, the extra
     refreshes (one REFab, or REFsb T_RRD_SB apart and T_RFCSB before the MRW) and the MRW
     follow, each waiting its limit once. Entering 2x mode, a due point before the MRW sends
     the rank back to paying, which can cost one more interval."""
     lim = bench.checker.limits
-    rfc = max(lim["T_RFC1"], lim["T_RFC2"])
+    rfc = lim["T_RFC2"] if leaving else lim["T_RFC1"]
     issue = 4 * ISSUE_CYCLES
     interval = bench.settings["t_refi"] // 2 if leaving else bench.settings["t_refi"]
     assert interval > rfc + issue, f"interval {interval} tCK too short to pay the debt down"
@@ -1184,7 +1173,6 @@ async def change_mode(bench, mode_2x, what):
               for key in bench.rank_mode}
     owed = {key: max(bench.model.debts(*key, commit)) for key in bench.rank_mode}
     bench.settings["mode_2x"] = mode_2x
-    bench.checker.mode_changing = True
     bench.apply()
     pending = set(bench.rank_mode)
     done = {}
@@ -1205,8 +1193,6 @@ async def change_mode(bench, mode_2x, what):
                 assert tck <= bench.paid_down[key] + after, \
                     f"{what}: sc{key[0]} rank{key[1]} without MRW {tck - bench.paid_down[key]} " \
                     f"tCK after its debt was paid down, bound {after}"
-    bench.checker.mode_changing = False
-    bench.checker.refresh["MODE_2X"] = want
     bench.checker.refresh["SAME_BANK"] = int(mode_2x and bench.settings["same_bank"])
     return done
 
@@ -1288,6 +1274,72 @@ async def leave_2x_near_rfc(dut):
                    pullin=(0, 5), same_bank=False, rounds=3)
 
 
+# Memory cycles from a commit of the refresh mode to its answer on rank_stat_o under full load
+COMMIT_CYCLES = 5000
+
+
+async def loaded_commit(bench, mode_2x, what):
+    """Commit a refresh mode as soon as some rank owes POSTPONE, and check the change: every
+    rank gets its MRW within the bounds of change_bounds and exactly one MRW, and rank_stat_o
+    shows the new mode on both sub-channels within COMMIT_CYCLES."""
+    postpone = bench.settings["postpone"]
+    interval = bench.settings["t_refi"] // (2 if bench.settings["mode_2x"] else 1)
+    await bench.until(lambda: any(max(bench.model.debts(*key, 4 * bench.cycle)) >= postpone
+                                  for key in bench.rank_mode),
+                      (postpone + 3) * interval // 4, f"{what}: a rank owing {postpone}")
+    commit = bench.cycle
+    first = len(bench.log)
+    done = await change_mode(bench, mode_2x, what)
+    want = 3 * int(mode_2x)
+    await bench.until(lambda: bench.rank_stat["ref_2x"] == want,
+                      max(1, COMMIT_CYCLES - (bench.cycle - commit)),
+                      f"{what}: rank_stat_o.ref_2x {want} within {COMMIT_CYCLES} cycles of the commit")
+    answered = bench.cycle - commit
+    for key in sorted(bench.rank_mode):
+        writes = [entry[0] for entry in bench.log[first:] if entry[1:3] == key and entry[3] == "MRW"]
+        assert len(writes) == 1, f"{what}: sc{key[0]} rank{key[1]} MRW in cycles {writes}"
+    return done, answered
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def short_interval_changes(dut):
+    """Busy ranks with the reset timing set and REF_TREFI 1,000 to 1,340, so that the 2x
+    interval (500 to 670 tCK) is shorter than T_RFC1 and longer than T_RFC2. In each of four
+    rounds, with REF_TREFI, POSTPONE 1 to 4, PULLIN and all-bank or same-bank refresh drawn
+    anew, 1x mode is committed while some rank owes POSTPONE in 2x mode, and then 2x mode
+    while some rank owes POSTPONE in 1x mode. A rank leaving 2x mode pays at T_RFC2 and one
+    entering it at T_RFC1, which both beat the due points. No debt may pass POSTPONE + 1, and
+    rank_stat_o must show the new mode within COMMIT_CYCLES."""
+    seed = SEEDS["short_interval"]
+    rng = random.Random(seed)
+
+    def draw():
+        return (rng.randrange(1000, 1341), rng.randrange(1, 5), rng.randrange(5),
+                rng.random() < 0.5)
+
+    settings = draw()
+    bench = await start(dut, seed, t_refi=settings[0], postpone=settings[1], pullin=settings[2],
+                        mode_2x=True, same_bank=settings[3], limits=RESET_TIMING)
+    bench.act_rate = 0.5
+    rounds = 4
+    for step in range(rounds):
+        if step:
+            settings = draw()
+            bench.settings["same_bank"] = settings[3]
+            bench.checker.refresh["SAME_BANK"] = int(settings[3])
+            await new_refresh_settings(bench, *settings[:3])
+        await bench.run(rng.randrange(2 * settings[0], 4 * settings[0]) // 4)
+        left, answered = await loaded_commit(bench, False, f"round {step} to 1x")
+        dut._log.info("REF_TREFI %d POSTPONE %d PULLIN %d same-bank %d, to 1x in %d cycles (debt "
+                      "at the commit, cycles to the MRW, debt carried) %s", *settings, answered,
+                      [left[key] for key in sorted(left)])
+        await bench.run(rng.randrange(settings[0], 3 * settings[0]) // 4)
+        entered, answered = await loaded_commit(bench, True, f"round {step} to 2x")
+        dut._log.info("to 2x in %d cycles %s", answered, [entered[key] for key in sorted(entered)])
+    await bench.run(settings[0] // 4)
+    assert bench.issued.get("MRW", 0) == (1 + 2 * rounds) * NUM_SC * NUM_RANKS
+
+
 @cocotb.test(timeout_time=80, timeout_unit="ms")
 async def leave_2x_revoked(dut):
     """Rounds of busy ranks in 2x mode with the reset timing set and a commit of 1x mode, then
@@ -1320,7 +1372,6 @@ async def leave_2x_revoked(dut):
 
         # Commit 1x mode
         bench.settings["mode_2x"] = False
-        bench.checker.mode_changing = True
         bench.apply()
         first = len(bench.log)
         window = []
@@ -1365,8 +1416,6 @@ async def leave_2x_revoked(dut):
         dut._log.info("REF_TREFI %d POSTPONE %d PULLIN %d same-bank %d: ranks %s caught at "
                       "cycle %d, %s kept 2x mode", *settings, window, revoked, kept)
         await bench.run(2 * interval // 4)
-        bench.checker.mode_changing = False
-        bench.checker.refresh["MODE_2X"] = 1
         bench.checker.refresh["SAME_BANK"] = int(settings[3])
     await bench.run(settings[0] // 4)
     assert caught, f"no rank kept 2x mode at its MRW after paying down and a due point, " \
@@ -1402,6 +1451,7 @@ GROUPS = {
     "leave_2x": ["leave_2x_all_bank", "leave_2x_same_bank"],
     "leave_2x_rates": ["leave_2x_shorter", "leave_2x_near_rfc"],
     "leave_2x_revoked": ["leave_2x_revoked"],
+    "short_interval": ["short_interval_changes"],
 }
 
 

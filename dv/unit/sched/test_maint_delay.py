@@ -35,8 +35,7 @@ ROWS = (0x0100, 0x0240, 0x1234)
 # Retirements, as (sub-channel, rank, cycle of the retirement, cycles asleep after the SRE)
 RETIRE = ((0, 0, 1300, 250), (1, 1, 2600, 250))
 TO_2X, TO_1X, END = 5000, 9000, 12000
-# REF_TREFI from the change to 2x mode on, so that the 2x interval is longer than T_RFC1,
-# which is in force for every REFab until the mode change is over
+# REF_TREFI from the change to 2x mode on
 T_REFI_2X = 2400
 
 
@@ -85,8 +84,9 @@ class DelayBench(SchedBench):
 
 
 class DelayWatch:
-    """Times every maintenance command against Ddr5TimingChecker, which also checks the whole
-    command stream. The offers of both rank sequencers are read inside lmb_refresh_sc, so that
+    """Times every maintenance command against Ddr5TimingChecker with the T_RFC rule of the
+    timing unit, which also checks the whole command stream. The checker follows the refresh
+    mode of each rank from its MRW. The offers of both rank sequencers are read inside lmb_refresh_sc, so that
     an offer that waits while the other rank's is shown is timed too. An offer made in cycle n
     can go on cmd_o in cycle n + 1 at the earliest, so its start is the first cycle after that
     in which the checker permits it in either slot, against the commands of the cycles
@@ -94,11 +94,11 @@ class DelayWatch:
 
     def __init__(self, b, maint, offers):
         self.b, self.maint, self.offers = b, maint, offers
-        # One checker per sub-channel, because each leaves a mode change on its own
         self.checkers = [Ddr5TimingChecker(
             {name.upper(): value for name, value in b.limits.items()},
             {"MODE_2X": int(b.mode_2x), "SAME_BANK": int(b.same_bank)},
-            power={"T_PD": POWER["t_pd"], "T_ZQCAL": POWER["t_zqcal"], "T_ZQLAT": POWER["t_zqlat"]})
+            power={"T_PD": POWER["t_pd"], "T_ZQCAL": POWER["t_zqcal"], "T_ZQLAT": POWER["t_zqlat"]},
+            rfc_current_mode=True)
             for _ in range(2)]
         self.width = L.width(L.MAINT_REQ)
         self.waiting = [{}, {}]
@@ -118,21 +118,17 @@ class DelayWatch:
     def start_mode_change(self, mode_2x):
         b = self.b
         b.debt_checked = False
-        # REFsb may go in either mode while the ranks change, so the checks allow it
+        # While the ranks change, REFsb may go to a rank still or already in 2x mode, and the
+        # bench's own checks, which know one mode per sub-channel, take T_RFC2 for every rank
         b.mode_2x = True
         self.mode_2x = mode_2x
         for sc in range(2):
             b.models[sc].mode_2x = mode_2x
-            # The checkers take the longer T_RFC until every awake rank has its MRW
-            b.checks[sc].mode_2x = False
-            self.checkers[sc].mode_changing = True
-            self.checkers[sc].refresh["MODE_2X"] = 1
+            b.checks[sc].mode_2x = True
             self.owing[sc] = {rank for rank in range(2) if (sc, rank) not in b.asleep}
 
     def end_mode_change(self, sc):
         self.b.checks[sc].mode_2x = self.mode_2x
-        self.checkers[sc].mode_changing = False
-        self.checkers[sc].refresh["MODE_2X"] = int(self.mode_2x)
         if not any(self.owing):
             self.b.mode_2x = self.mode_2x
 

@@ -51,9 +51,10 @@ def timing_fields(limits):
     return {name.lower(): limits[name] & 0xFFF for name in LIMIT_NAMES}
 
 
-def pack_cfg(limits, ref_2x, prev=None, window=False):
-    """mem_cfg_t with the same timing and refresh mode on both sub-channels."""
-    sc_cfg = {"timing": timing_fields(limits), "ref_2x": int(bool(ref_2x)),
+def pack_cfg(limits, cfg_2x, prev=None, window=False):
+    """mem_cfg_t with the same timing and refresh mode on both sub-channels. The unit takes
+    the refresh mode of each rank from rank_2x_i, so cfg_2x must change nothing."""
+    sc_cfg = {"timing": timing_fields(limits), "ref_2x": int(bool(cfg_2x)),
               "timing_window": int(window),
               "timing_prev": timing_fields(prev if prev is not None else limits)}
     power = {"t_pd": limits.get("T_PD", 0), "t_zqcal": limits.get("T_ZQCAL", 0),
@@ -75,22 +76,47 @@ def bound(tck):
     return 0 if tck <= 0 else (tck - 1) // 2
 
 
-def bounds_key(limits, mode):
-    """Everything of the settings that a permission depends on: the bound of every limit in
-    force, with the column floor, the T_RFC choice and the auto-precharge sums, and the
-    refresh mode of the DRAM."""
-    dram_2x, changing = mode
+def rfc_of(limits, mode_2x):
+    return limits["T_RFC2"] if mode_2x else limits["T_RFC1"]
+
+
+def bounds_key(limits, modes, sc):
+    """Everything of the settings that a permission of sub-channel sc depends on: the bound
+    of every limit in force, with the column floor, the T_RFC of each rank and the
+    auto-precharge sums, and the refresh mode of each rank."""
     lim = {name: limits[name] for name in ALL_NAMES}
     for name in COLUMN_SPACINGS:
         lim[name] = max(lim[name], COLUMN_SPACING_MIN)
-    if changing:
-        rfc = max(lim["T_RFC1"], lim["T_RFC2"])
-    else:
-        rfc = lim["T_RFC2"] if dram_2x else lim["T_RFC1"]
     values = [lim[name] for name in ALL_NAMES if name not in ("T_RFC1", "T_RFC2")]
-    values += [rfc, lim["T_RAS"] + lim["T_RP"], lim["T_RTP"] + lim["T_RP"],
-               lim["T_WR"] + lim["T_RP"]]
-    return tuple(bound(value) for value in values), bool(dram_2x)
+    values += [rfc_of(lim, mode_2x) for mode_2x in modes[sc]]
+    values += [lim["T_RAS"] + lim["T_RP"], lim["T_RTP"] + lim["T_RP"], lim["T_WR"] + lim["T_RP"]]
+    return tuple(bound(value) for value in values), modes[sc]
+
+
+def modes_of(modes):
+    """Refresh mode per sub-channel and rank, from one mode for every rank or a nested list."""
+    if isinstance(modes, bool):
+        return tuple((modes,) * NUM_RANKS for _ in range(NUM_SC))
+    return tuple(tuple(bool(mode) for mode in ranks) for ranks in modes)
+
+
+def flat_modes(modes):
+    """rank_2x_i, bit 2 * sc + rank."""
+    return sum(int(mode) << (sc * NUM_RANKS + rank)
+               for sc, ranks in enumerate(modes) for rank, mode in enumerate(ranks))
+
+
+class UnitChecker(Ddr5TimingChecker):
+    """The DDR5 checker with the T_RFC rule of the timing unit: each rank's bound comes from
+    its mode on rank_2x_i, not from the mode its last REFab was issued in, and the bench sets
+    it per rank."""
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.rfc = {}
+
+    def refresh_cycle(self, sc, rank, lim):
+        return self.rfc[sc, rank]
 
 
 def enabled_bits(cands):
@@ -161,22 +187,23 @@ def clash(earlier, later):
 
 
 class TimingBench:
-    def __init__(self, dut, seed, limits, ref_2x=False, legal=True):
+    def __init__(self, dut, seed, limits, modes=False, legal=True):
         self.dut = dut
         self.rng = random.Random(seed)
         self.legal = legal
         self.limits = dict(limits)
         self.limits = dict(POWER_RESET, **self.limits)
-        self.ref_2x = ref_2x
-        self.changing = False  # cfg asks for the other refresh mode than the DRAM has
+        # Refresh mode of each rank on rank_2x_i, and the ref_2x of cfg_i, which the unit ignores
+        self.modes = modes_of(modes)
+        self.cfg_2x = False
         self.quiet = False
         self.zq_open = [[False] * NUM_RANKS for _ in range(NUM_SC)]
         self.prev_limits = dict(self.limits)
         self.window = False
         # cfg per cycle; the limits in force hold their reset value for two cycles out of reset
-        self.cfg_history = [(dict.fromkeys(ALL_NAMES, 4095), (False, True))] * 4
-        self.cfg_history.append((dict(self.limits), (ref_2x, False)))
-        self.model = Ddr5TimingChecker(dict(limits), {"MODE_2X": int(ref_2x), "SAME_BANK": 0})
+        self.cfg_history = [(dict.fromkeys(ALL_NAMES, 4095), modes_of(False))] * 4
+        self.cfg_history.append((dict(self.limits), self.modes))
+        self.model = UnitChecker(dict(limits), {"SAME_BANK": 0})
         self.prev = [[None, None] for _ in range(NUM_SC)]
         self.cycle = 1
         self.compared = 0
@@ -195,8 +222,8 @@ class TimingBench:
 
     async def reset(self):
         self.dut.cmd_i.value = 0
-        self.dut.cfg_i.value = pack_cfg(self.limits, self.ref_2x)
-        self.dut.ref_2x_i.value = int(self.ref_2x) * 3
+        self.dut.cfg_i.value = pack_cfg(self.limits, self.cfg_2x)
+        self.dut.rank_2x_i.value = flat_modes(self.modes)
         self.dut.rst_ni.value = 0
         cocotb.start_soon(Clock(self.dut.clk_i, 1818, unit="ps").start())
         for _ in range(3):
@@ -218,18 +245,22 @@ class TimingBench:
         self.limits = dict(limits)
         self.window = True
 
-    def set_limits(self, limits, ref_2x=None):
+    def set_limits(self, limits):
         """New limits, driven with the commands of the next cycle."""
         self.limits = dict(limits)
-        if ref_2x is not None:
-            self.ref_2x = ref_2x
 
-    def _use_limits(self, limits, mode):
-        dram_2x, changing = mode
+    def set_modes(self, modes):
+        """New refresh modes per rank, driven with the commands of the next cycle."""
+        self.modes = modes_of(modes)
+
+    def _use_limits(self, limits, modes, rfc=None):
         self.model.limits = {name: limits[name] for name in LIMIT_NAMES}
         self.model.power = {name: limits.get(name, 0) for name in POWER_NAMES}
-        self.model.refresh["MODE_2X"] = int(dram_2x)
-        self.model.mode_changing = changing
+        for sc in range(NUM_SC):
+            for rank in range(NUM_RANKS):
+                self.model.set_rank_mode(sc, rank, modes[sc][rank])
+                self.model.rfc[sc, rank] = rfc_of(limits, modes[sc][rank]) if rfc is None \
+                    else rfc[sc, rank]
 
     def expected(self, sc, slot, limits, mode, ahead=False):
         """ok_o fields for issue at the slot of the next cycle, or ok_ahead_o fields for the
@@ -279,8 +310,9 @@ class TimingBench:
         flat_ahead = self.dut.ok_ahead_o.value.to_unsigned()
         limits, mode = self.cfg_history[-3]
         # The look-ahead uses the settings of ok_o in this cycle, and permits nothing in a
-        # cycle where they differ from those of the next ok_o
-        guard = bounds_key(limits, mode) != bounds_key(*self.cfg_history[-2])
+        # cycle where those of its sub-channel differ from those of the next ok_o
+        guard = {sc: bounds_key(limits, mode, sc) != bounds_key(*self.cfg_history[-2], sc)
+                 for sc in range(NUM_SC)}
         seen = {"ok": {}, "ahead": {}, "guard": guard}
         for sc in range(NUM_SC):
             for slot in range(SLOTS):
@@ -288,7 +320,7 @@ class TimingBench:
                 want = self.expected(sc, slot, limits, mode)
                 self._check(got, want, "ok", sc, slot, 1)
                 got_ahead = unpack_ok(flat_ahead, sc, slot)
-                if guard:
+                if guard[sc]:
                     want_ahead = {name: 0 for name in OK_COMPARED}
                 else:
                     want_ahead = self.expected(sc, slot, limits, mode, ahead=True)
@@ -320,14 +352,15 @@ class TimingBench:
         for sc in range(NUM_SC):
             quiet = all(cand is None for cand in self.prev[sc])
             enabled = enabled_bits(self.prev[sc])
+            guarded = last["guard"][sc]
             for slot in range(SLOTS):
                 before, now = last["ahead"][sc, slot], seen["ok"][sc, slot]
                 for name in OK_COMPARED:
-                    if quiet and not last["guard"]:
+                    if quiet and not guarded:
                         wrong = before[name] ^ now[name]
                     elif quiet:
                         wrong = before[name] & ~now[name]
-                    elif not last["guard"]:
+                    elif not guarded:
                         wrong = now[name] & ~before[name] & ~enabled[name]
                     else:
                         wrong = 0
@@ -336,12 +369,12 @@ class TimingBench:
                         raise AssertionError(
                             f"cycle {self.cycle} sc{sc} slot{slot} {name}[{bit}]: ok_o "
                             f"{now[name] >> bit & 1} after ok_ahead_o {before[name] >> bit & 1}, "
-                            f"commands {self.prev[sc]}, limits changed {last['guard']}")
-                if quiet and not last["guard"]:
+                            f"commands {self.prev[sc]}, limits changed {guarded}")
+                if quiet and not guarded:
                     self.relations["equal"] += 1
                 elif quiet:
                     self.relations["guarded"] += 1
-                elif not last["guard"]:
+                elif not guarded:
                     self.relations["commands"] += 1
 
     def watch(self, name, sc, field, target, start, expect_tck=None):
@@ -437,11 +470,15 @@ class TimingBench:
         return (cmd, rank, bg, ba, ap)
 
     def _use_strict(self):
-        """Commands must pass every limit the RTL may still be using."""
+        """Commands must pass every limit the RTL may still be using: REFsb only to a rank
+        in 2x mode all along, and the longest T_RFC of each rank."""
         window = self.cfg_history[-5:]
         strict = {name: max(limits[name] for limits, _ in window) for name in ALL_NAMES}
-        self._use_limits(strict, (all(mode[0] for _, mode in window),
-                                  any(mode[1] for _, mode in window)))
+        modes = tuple(tuple(all(modes[sc][rank] for _, modes in window) for rank in range(NUM_RANKS))
+                      for sc in range(NUM_SC))
+        rfc = {(sc, rank): max(rfc_of(limits, modes[sc][rank]) for limits, modes in window)
+               for sc in range(NUM_SC) for rank in range(NUM_RANKS)}
+        self._use_limits(strict, modes, rfc)
 
     def pick(self, sc, slot, chosen):
         tck = 4 * self.cycle + 2 * slot
@@ -473,10 +510,9 @@ class TimingBench:
     async def step(self):
         await FallingEdge(self.dut.clk_i)
         self.compare()
-        self.dut.cfg_i.value = pack_cfg(self.limits, self.ref_2x != self.changing,
-                                        self.prev_limits, self.window)
-        self.dut.ref_2x_i.value = int(self.ref_2x) * 3
-        self.cfg_history.append((self.in_force(), (self.ref_2x, self.changing)))
+        self.dut.cfg_i.value = pack_cfg(self.limits, self.cfg_2x, self.prev_limits, self.window)
+        self.dut.rank_2x_i.value = flat_modes(self.modes)
+        self.cfg_history.append((self.in_force(), self.modes))
         flat = 0
         for sc in range(NUM_SC):
             chosen = [None, None]
@@ -606,15 +642,16 @@ async def swap_window(dut):
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def rank_commands_random(dut):
     """Mostly rank-level commands: MRW, ZQ calibration start and latch, power-down with its
-    shortest time, PREsb, and a refresh mode change pending part of the time."""
+    shortest time, PREsb, and the refresh mode of each rank drawn on its own every 40 to 300
+    cycles, with cfg_i's ref_2x drawn apart from them."""
     rng = random.Random(SEEDS["refresh_2x"] + 3)
-    bench = TimingBench(dut, SEEDS["refresh_2x"] + 3, random_limits(rng), ref_2x=True)
+    bench = TimingBench(dut, SEEDS["refresh_2x"] + 3, random_limits(rng), modes=True)
     bench.quiet = True
     await bench.reset()
-    for _ in range(6):
-        bench.changing = rng.random() < 0.5
-        bench.ref_2x = rng.random() < 0.7
-        await bench.run(rng.randrange(150, 300))
+    for _ in range(8):
+        bench.set_modes([[rng.random() < 0.7 for _ in range(NUM_RANKS)] for _ in range(NUM_SC)])
+        bench.cfg_2x = rng.random() < 0.5
+        await bench.run(rng.randrange(40, 300))
     dut._log.info("issued %s, single-cause denials %s", bench.issued, bench.denials)
     assert bench.issued.get("MPC", 0) > 10 and bench.issued.get("MRW", 0) > 3
 
@@ -624,7 +661,7 @@ async def refresh_2x_random(dut):
     """2x refresh mode: same-bank refresh permitted and T_RFC2 in use."""
     rng = random.Random(SEEDS["refresh_2x"])
     limits = random_limits(rng)
-    bench = TimingBench(dut, SEEDS["refresh_2x"], limits, ref_2x=True)
+    bench = TimingBench(dut, SEEDS["refresh_2x"], limits, modes=True)
     await bench.reset()
     await bench.run(1200)
     dut._log.info("issued %s, single-cause denials %s", bench.issued, bench.denials)
@@ -643,7 +680,7 @@ async def constraint_coverage(dut):
 async def illegal_random(dut):
     """Random stream that ignores ok_o; ok_o must still follow the model."""
     rng = random.Random(SEEDS["illegal"])
-    bench = TimingBench(dut, SEEDS["illegal"], random_limits(rng), ref_2x=True, legal=False)
+    bench = TimingBench(dut, SEEDS["illegal"], random_limits(rng), modes=True, legal=False)
     await bench.reset()
     await bench.run(1200)
     dut._log.info("issued %s", bench.issued)
@@ -653,9 +690,9 @@ def even(tck):
     return tck + (tck & 1)
 
 
-async def directed_bench(dut, limits, ref_2x=False):
+async def directed_bench(dut, limits, modes=False):
     """Bench that issues only the commands a test asks for, on sub-channel 0."""
-    bench = TimingBench(dut, 1, limits, ref_2x=ref_2x)
+    bench = TimingBench(dut, 1, limits, modes=modes)
     bench.random_stream = False
     await bench.reset()
     await bench.run(4)
@@ -733,6 +770,60 @@ async def ahead_after_refab(dut):
     item = bench.watch("T_RFC", 0, "act", (1, 6, 3), cycle + 1,
                        even(tck + RESET_LIMITS["T_RFC1"]))
     await bench.settle(item)
+    check_relations(bench, 20)
+
+
+def ref_sb_bits(bench, sc, rank):
+    """The ref_sb bits of a rank in both slots of the ok_o seen last."""
+    return [bench.last["ok"][sc, slot]["ref_sb"] >> (rank * NUM_BA) & ((1 << NUM_BA) - 1)
+            for slot in range(SLOTS)]
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def rank_modes(dut):
+    """The two ranks of sub-channel 0 in different refresh modes, and the other way round on
+    sub-channel 1. After a REFab to each rank of sub-channel 0 the first ACT is T_RFC1 later on
+    the 1x rank and T_RFC2 later on the 2x rank, and REFsb is permitted to the 2x rank alone.
+    Then the modes swap while the T_RFC of a new REFab to each rank runs, and the bound of the
+    rank's new mode applies from that REFab: T_RFC1 for the rank that left 2x mode, T_RFC2
+    for the one that entered it."""
+    limits = dict(RESET_LIMITS)
+    bench = await directed_bench(dut, limits, modes=[[False, True], [True, False]])
+    await bench.run(4)
+    assert ref_sb_bits(bench, 0, 0) == [0, 0] and ref_sb_bits(bench, 0, 1) == [15, 15], \
+        f"ref_sb of the 1x rank {ref_sb_bits(bench, 0, 0)}, of the 2x rank {ref_sb_bits(bench, 0, 1)}"
+    assert ref_sb_bits(bench, 1, 0) == [15, 15] and ref_sb_bits(bench, 1, 1) == [0, 0]
+
+    # Each rank timed by its own mode
+    cycle0, tck0 = await bench.issue(0, 0, ("REFAB", 0, 0, 0, False))
+    cycle1, tck1 = await bench.issue(0, 1, ("REFAB", 1, 0, 0, False))
+    items = [bench.watch("T_RFC2 of the 2x rank", 0, "act", (1, 6, 3), cycle1 + 1,
+                         even(tck1 + limits["T_RFC2"])),
+             bench.watch("REFsb of the 2x rank", 0, "ref_sb", (1, 0, 2), cycle1 + 1,
+                         even(tck1 + limits["T_RFC2"])),
+             bench.watch("T_RFC1 of the 1x rank", 0, "act", (0, 2, 1), cycle0 + 1,
+                         even(tck0 + limits["T_RFC1"]))]
+    for item in items:
+        await bench.settle(item)
+    assert ref_sb_bits(bench, 0, 0) == [0, 0], "REFsb permitted to the rank in 1x mode"
+
+    # The modes swap while T_RFC runs
+    await bench.run(10)
+    cycle0, tck0 = await bench.issue(0, 0, ("REFAB", 0, 0, 0, False))
+    cycle1, tck1 = await bench.issue(0, 1, ("REFAB", 1, 0, 0, False))
+    await bench.run(10)
+    bench.set_modes([[True, False], [False, True]])
+    items = [bench.watch("T_RFC2 after entering 2x mode", 0, "act", (0, 2, 1), cycle0 + 1,
+                         even(tck0 + limits["T_RFC2"])),
+             bench.watch("REFsb after entering 2x mode", 0, "ref_sb", (0, 0, 1), cycle0 + 1,
+                         even(tck0 + limits["T_RFC2"])),
+             bench.watch("T_RFC1 after leaving 2x mode", 0, "act", (1, 6, 3), cycle1 + 1,
+                         even(tck1 + limits["T_RFC1"]))]
+    for item in items:
+        await bench.settle(item)
+    assert ref_sb_bits(bench, 0, 1) == [0, 0], "REFsb permitted to the rank that left 2x mode"
+    assert ref_sb_bits(bench, 1, 0) == [0, 0] and ref_sb_bits(bench, 1, 1) == [15, 15]
+    assert bench.relations["guarded"] > 0, bench.relations
     check_relations(bench, 20)
 
 
@@ -863,6 +954,11 @@ def test_timing(capfd):
 def test_timing_ahead():
     run_sim(name="unit_timing", toplevel="lmb_timing", test_module="test_timing",
             test_dir=Path(__file__).parent, filelists=["timing.f"], testcase=AHEAD_TESTS)
+
+
+def test_timing_rank_modes():
+    run_sim(name="unit_timing", toplevel="lmb_timing", test_module="test_timing",
+            test_dir=Path(__file__).parent, filelists=["timing.f"], testcase="rank_modes")
 
 
 def test_timing_illegal_stream():
