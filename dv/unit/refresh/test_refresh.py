@@ -130,6 +130,8 @@ class StandIn:
                                                   "POSTPONE": postpone, "PULLIN": pullin,
                                                   "REF_TREFI": t_refi}, power=POWER)
         self.rank_mode = {(sc, r): int(mode_2x) for sc in range(NUM_SC) for r in range(NUM_RANKS)}
+        # Mode of the last MRW of MR4 per rank, which rank_2x_o shows from the cycle of the MRW
+        self.written = {key: 0 for key in self.rank_mode}
         self.cycle = 0
         self.traffic = False
         self.setup = False
@@ -232,6 +234,7 @@ class StandIn:
             await Timer(1, unit="ps")
             maint = L.split(dut.maint_o.value.to_unsigned(), MAINT_W, NUM_SC)
             self._check_rank_stat(L.unpack(L.RANK_STAT, dut.rank_stat_o.value.to_unsigned()))
+            self._check_rank_modes(dut.rank_2x_o.value.to_unsigned())
             self._scrub()
             grant = 0
             cmd_next = [[None, None] for _ in range(NUM_SC)]
@@ -393,6 +396,7 @@ class StandIn:
                         f"sc{sc} rank{rank}: 2x mode left with odd refresh counts {self.parity[key]}"
                 self.model.new_mode(sc, rank, cycle, mode)
             self.rank_mode[key] = mode
+            self.written[key] = mode
             self.parity[key] = [0] * NUM_BA
             self.paid_down.pop(key, None)
         elif name in ("REFAB", "REFSB"):
@@ -509,6 +513,12 @@ class StandIn:
                             f"cycle {self.cycle} sc{sc} rank{rank}: out of service while " \
                             f"{'busy' if asleep else 'awake'}"
         self.rank_stat = stat
+
+    def _check_rank_modes(self, flat):
+        for (sc, rank), mode in self.written.items():
+            shown = flat >> (sc * NUM_RANKS + rank) & 1
+            assert shown == mode, f"cycle {self.cycle} sc{sc} rank{rank}: rank_2x_o {shown} " \
+                                  f"after an MRW of MR4 with mode {mode}"
 
     # Helpers for tests
     async def run(self, cycles):

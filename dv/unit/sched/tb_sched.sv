@@ -89,6 +89,7 @@ module tb_sched #(
 
   sched_stat_t [NUM_SC-1:0] sched_stat;
   maint_req_t [NUM_SC-1:0] maint;
+  logic [NUM_SC-1:0][NUM_RANKS-1:0] rank_2x;
   scrub_req_t scrub_req;
   logic scrub_valid;
 
@@ -105,6 +106,7 @@ module tb_sched #(
       .cmd_i        (cmd_o),
       .maint_o      (maint),
       .rank_stat_o  (rank_stat_o),
+      .rank_2x_o    (rank_2x),
       .scrub_valid_o(scrub_valid),
       .scrub_ready_i(1'b0),
       .scrub_o      (scrub_req)
@@ -171,10 +173,10 @@ module tb_sched #(
 
   if (USE_TIMING_RTL) begin : g_timing
     lmb_timing u_timing (
-        .clk_i   (clk_i),
-        .rst_ni  (rst_ni),
-        .cfg_i   (cfg),
-        .ref_2x_i(rank_stat_o.ref_2x),
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .cfg_i     (cfg),
+        .rank_2x_i (rank_2x),
         .cmd_i     (cmd_o),
         .ok_o      (timing_ok),
         .ok_ahead_o(timing_ahead)
