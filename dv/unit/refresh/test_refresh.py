@@ -1150,9 +1150,9 @@ def change_bounds(bench, debt, leaving):
     to the debt paid down to at most 0, and from then on to the MRW. The rank is refreshed in
     its old mode until its MRW, so T_RFC is T_RFC2 when it leaves 2x mode and T_RFC1 when it
     enters it. The REFab that pay the debt down come T_RFC plus the issue apart and pay one
-    each, while a due point adds one every interval. Before the first of them a refresh may be under way and the banks are
-    closed. After the debt is paid down, a refresh under way and one due point that passed
-    before the rank began its change can cost a REFab each. Leaving 2x mode, the extra
+    each, while a due point adds one every interval. Before the first of them a refresh may
+    be under way and the banks are closed. After the debt is paid down, a refresh under way
+    and one due point that passed before the rank began its change can cost a REFab each. Leaving 2x mode, the extra
     refreshes (one REFab, or REFsb T_RRD_SB apart and T_RFCSB before the MRW) and the MRW
     follow, each waiting its limit once. Entering 2x mode, a due point before the MRW sends
     the rank back to paying, which can cost one more interval."""

@@ -474,10 +474,11 @@ class TimingBench:
         in 2x mode all along, and the longest T_RFC of each rank."""
         window = self.cfg_history[-5:]
         strict = {name: max(limits[name] for limits, _ in window) for name in ALL_NAMES}
-        modes = tuple(tuple(all(modes[sc][rank] for _, modes in window) for rank in range(NUM_RANKS))
+        ranks = [(sc, rank) for sc in range(NUM_SC) for rank in range(NUM_RANKS)]
+        modes = tuple(tuple(all(seen[sc][rank] for _, seen in window) for rank in range(NUM_RANKS))
                       for sc in range(NUM_SC))
-        rfc = {(sc, rank): max(rfc_of(limits, modes[sc][rank]) for limits, modes in window)
-               for sc in range(NUM_SC) for rank in range(NUM_RANKS)}
+        rfc = {(sc, rank): max(rfc_of(limits, seen[sc][rank]) for limits, seen in window)
+               for sc, rank in ranks}
         self._use_limits(strict, modes, rfc)
 
     def pick(self, sc, slot, chosen):
