@@ -137,12 +137,17 @@ module lmb_refresh_rank
       end
       RANK_MODE: begin
         // Debt is paid first, by REFsb where a REFab would pass the pull-in limit or, leaving
-        // 2x mode, where not every index owes
-        // Leaving 2x mode, every index with an odd 2x count then gets one extra refresh,
-        // all four with a REFab when all are odd.
+        // 2x mode, where not every index owes. Leaving 2x mode, every index with an odd 2x
+        // count then gets one extra refresh, all four with a REFab when all are odd.
         offer_now.valid = 1'b1;
-        if (any_open_i) offer_now.cmd = CMD_PREAB;
-        else if (levels_i.want && !leaving_paid && (!levels_i.may || index_pays)) begin
+        if (levels_i.want && !leaving_paid && index_pays) begin
+          // An owing index is closed and paid on its own, as in same-bank refresh, because
+          // closing every bank first can delay the last index of a round past a due point
+          offer_now.cmd  = index_open_i[pay_index] ? CMD_PRESB : CMD_REFSB;
+          offer_now.ba   = pay_index;
+          offer_now.pays = 1'b1;
+        end else if (any_open_i) offer_now.cmd = CMD_PREAB;
+        else if (levels_i.want && !leaving_paid && !levels_i.may) begin
           offer_now.cmd  = CMD_REFSB;
           offer_now.ba   = pay_index;
           offer_now.pays = 1'b1;
