@@ -221,7 +221,14 @@ class RankState:
 
 
 class Ddr5SubChannel:
-    """Two ranks of one sub-channel: command decode, bank state, timing and data."""
+    """Two ranks of one sub-channel: command decode, bank state, timing and data.
+
+    Refresh is counted from the start of traffic, which the ports do not show. We count from
+    the release of DRAM RESET_n and move the start to every MRW or MPC up to the first
+    refresh, which places it within the tolerance. An MRW or MPC ahead of the first setup
+    write (the MRW of MR4 that every rank gets after the initialization table, just before
+    traffic) is a command of the table, so nothing is owed from it until the setup write, or
+    an ACT or refresh if none comes, which starts the count again."""
 
     def __init__(self, sc, timing, cl=36, cwl=34, ref_trefi=8580, ref_mode_2x=False, postpone=4,
                  pullin=4, pattern_seed=1, refresh_tolerance=None, due_window=None, log=None):
@@ -263,6 +270,8 @@ class Ddr5SubChannel:
         self.traffic_seen = False
         # ranks that got the MRW of MR4 since the DRAM left reset
         self.mode_written = set()
+        # the initialization table is running, so no refresh is owed
+        self.table_running = False
         # refresh mode that a commit in progress moves the ranks to, or None
         self.mode_change_to = None
         self.last_refab_extra = False
@@ -524,6 +533,11 @@ class Ddr5SubChannel:
             wake_step = self.wake_order(state, name, rank, first, second, tck)
         self.settle_auto_precharge(state, tck)
         if name in (ACT, REFAB, REFSB):
+            if self.table_running:
+                # traffic with no setup write still starts the count
+                self.table_running = False
+                self.refresh_start = tck
+                self.update_deadline()
             self.traffic_seen = True
 
         if name == ACT:
@@ -670,9 +684,16 @@ class Ddr5SubChannel:
 
         if name == MRW:
             state.last_mrw = tck
+            setup = _bits(first, 5, 8) == REF_MODE_MR and self.setup_write(rank)
+            if not setup:
+                self.hold_for_table()
             if _bits(first, 5, 8) == REF_MODE_MR:
                 self.refresh_mode_write(rank, bool(second >> REF_MODE_BIT & 1), tck)
                 self.mode_written.add(rank)
+            if setup and self.table_running:
+                self.table_running = False
+                self.refresh_start = tck
+                self.update_deadline()
             if self.refresh_start is not None and state.refreshes == [0] * 4 and self.counting_from_start():
                 self.refresh_start = tck
                 self.update_deadline()
@@ -681,6 +702,7 @@ class Ddr5SubChannel:
         # A periodic ZQCal Start after the setup step can come before the first refresh, and it
         # is no command of the table, so it leaves the start of the count where it is
         if name == MPC:
+            self.hold_for_table()
             setup_done = len(self.mode_written) == len(self.ranks)
             if (self.refresh_start is not None and state.refreshes == [0] * 4 and self.counting_from_start()
                     and not setup_done):
@@ -855,6 +877,14 @@ class Ddr5SubChannel:
         """Whether a mode write is the setup step's. A commit can change the mode before any ACT
         or refresh, so a second write to a rank after the DRAM left reset is a change."""
         return not self.traffic_seen and rank not in self.mode_written
+
+    def hold_for_table(self):
+        """A command of the initialization table stops the count until the setup write."""
+        if self.traffic_seen or self.mode_written or self.table_running:
+            return
+        self.table_running = True
+        self.refresh_start = None
+        self.update_deadline()
 
     def counting_from_start(self):
         """No rank has restarted its refresh count since initialization."""

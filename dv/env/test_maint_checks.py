@@ -126,6 +126,40 @@ def test_maintenance_legal_sequence():
     assert [kind for _, _, kind in device.zq_log] == ["start", "latch"]
 
 
+# Initialization table of about 3,000 tCK after the DRAM left reset, then the setup writes
+TABLE = [(100, 0, MRW, {"address": 0, "operand": 0x08}), (140, 1, MRW, {"address": 0, "operand": 0x08}),
+         (280, 0, MRW, {"address": 8, "operand": 0x11}), (320, 1, MRW, {"address": 8, "operand": 0x11}),
+         (400, 0, MPC, {"operand": MPC_ZQCAL_START}), (440, 1, MPC, {"operand": MPC_ZQCAL_START}),
+         (2700, 0, MPC, {"operand": MPC_ZQCAL_LATCH}), (2740, 1, MPC, {"operand": MPC_ZQCAL_LATCH})]
+SETUP = [(3000, 0, MRW, {"address": 4, "operand": 0}), (3040, 1, MRW, {"address": 4, "operand": 0})]
+
+
+def after_setup(rounds, skip=None):
+    """A REFab to each rank shortly after each due point counted from the last setup write."""
+    return [(3040 + 1032 * k + 40 * (rank + 1), rank, REFAB, {}) for k in range(1, rounds + 1)
+            for rank in range(2) if (rank, k) != skip]
+
+
+def test_table_owes_no_refresh_before_the_setup_write():
+    device = run(TABLE + SETUP + after_setup(5), cycles=2200, ref_trefi=1032, postpone=0, pullin=2)
+    assert device.violations == [], device.violations
+    assert device.max_debt == [1, 1]
+
+
+def test_missing_refresh_after_the_setup_write_flagged():
+    device = run(TABLE + SETUP + after_setup(5, skip=(0, 3)), cycles=2200, ref_trefi=1032, postpone=0,
+                 pullin=2)
+    assert [v for v in device.violations if "r0 bank index" in v and "postponement limit 0 + 1" in v
+            and int(v.split("tCK ")[1].split(":")[0]) >= 3040 + 4 * 1032], device.violations
+    assert not any("r1" in v for v in device.violations), device.violations
+
+
+def test_traffic_without_a_setup_write_counts_from_its_first_command():
+    device = run(TABLE + [(3000, 0, ACT, {"bank_group": 0, "bank": 1})], cycles=1400, ref_trefi=1032, postpone=0)
+    flagged = [int(v.split("tCK ")[1].split(":")[0]) for v in device.violations if "postponement" in v]
+    assert flagged and min(flagged) == 3000 + 2 * 1032, device.violations
+
+
 @pytest.mark.parametrize("policy", ["keep", "clear"])
 def test_no_refresh_owed_in_self_refresh(policy):
     # rank 1 sleeps through ten intervals, then refreshes on time again
