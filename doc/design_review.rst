@@ -1249,10 +1249,11 @@ the project's tests. M19 found a fault older than the change, which is fixed.
        (``RefreshDebtBelowLimit``). Older than the change.
      - refresh limit, medium
      - Leaving 2x mode, a REFab pays only while every index owes, and owing
-       indexes are otherwise paid by REFsb, odd counts first. The first form
-       of the fix, an owing odd index paid by REFsb, still failed one seed,
-       where a commit came during a round of REFsb with debts [0, 1, 1, 1]
-       and the REFab waited ``T_RFCSB``.
+       indexes are otherwise closed with PREsb and paid by REFsb, odd counts
+       first, before the PREab of the rest of the rank. The first forms of the
+       fix failed one seed, where a commit came during a round of REFsb with
+       debts [0, 1, 1, 1] and the REFab waited ``T_RFCSB`` or the PREab held
+       the last index.
      - ``test_mend_refresh`` leave_2x_same_bank_no_postpone (2 of 6 CI seeds
        fail without the fix)
    * - M20. Below a 2x interval of about 356 tCK (``REF_TREFI`` about 712

@@ -887,7 +887,10 @@ mode on its own while the other rank keeps serving:
    0 (REFsb for single indexes where a REFab would pass the pull-in limit).
    A rank that leaves 2x mode gets a REFab only while every index owes.
    Otherwise it gets a REFsb for an index that owes, one with an odd count
-   first, which pays that index and evens its count at once.
+   first, which pays that index and evens its count at once. Such an index is
+   closed with PREsb and refreshed before step 1 closes the other banks, so
+   that a commit in the middle of a round of same-bank refreshes does not
+   delay the rest of the round.
 #. When it leaves 2x mode and some index has had an odd number of refreshes
    in 2x mode since the last mode write, it gets extra refreshes until every
    index has an even number: a REFab while all four indexes are odd, a REFsb

@@ -1031,20 +1031,20 @@ folder holds them only until it is removed.
      - Source copy
    * - ``lmb_timing``
      - SUBCHANNELS=1 BANK_GROUPS=2
-     - 61,171
+     - 61,606
      - 0
-     - 6,815
-     - 59,536
+     - 6,872
+     - 59,968
      - 0
      - 0
      - ``clk_mem_i``
-     - 53.7
-     - 727.6
-     - 19.6
-     - 4.8
-     - not timed
-     - not timed
-     - 2026-12-22 02:53:18 UTC
+     - 89.1
+     - 737.3
+     - 20.9
+     - 5.8
+     - none
+     - none
+     - 2026-12-23 22:09:25 UTC
    * - ``lmb_sched``
      - SUBCHANNELS=1 SLOTS=16 BANK_GROUPS=2
      - 28,826
@@ -1322,12 +1322,16 @@ runs from ``maint_i`` into the command register. The unit has one clock and no
 crossing.
 
 ``lmb_timing`` was laid out at its layout size (one sub-channel, two bank
-groups, 53,797 cells from synthesis) in 46 minutes, with a peak of 16.4 GB.
-It ended with every net routed, no DRC violation and positive slack at both
-corners. Its worst setup path (+53.7 ps at WC) runs from a timing limit of
-``cfg_i`` into the registered close flags of a bank group, a port with the
-30 % input delay, and its worst path between two registers has +809.8 ps.
-The worst hold path (+4.8 ps at BC) runs from ``ref_2x_i`` into its register.
+groups, 54,208 cells from synthesis) on the source copy of 2026-12-23
+22:09:25 UTC, whose RTL of the unit is that of this version, with the
+``T_RFC`` bound of each rank. The flow took 60 minutes with six threads,
+beside unit and top-level tests, at a peak of 16.7 GB. It ended with every
+net routed, no DRC violation and positive slack at both corners. Its worst
+setup path (+89.1 ps at WC) runs from a timing limit of ``cfg_i`` into the
+registered close flags of a bank group, a port with the 30 % input delay, and
+its worst path between two registers has +672.7 ps. The worst hold path
+(+5.8 ps at BC) runs from ``rank_2x_i`` into its register. The unit has one
+clock and no crossing.
 
 ``lmb_admit`` was laid out at its layout size (16 slots, two bank groups,
 32,134 cells from synthesis) on the source copy of 2026-12-23 06:45:59 UTC,

@@ -245,13 +245,15 @@ refresh still to come (a REFab while ``want`` and ``may`` hold, a REFsb while
 its index owes), and what is left at the MRW is carried. The extra refreshes
 and the MRW therefore wait ``T_RFC`` at most once each. While the rank pays,
 a REFab is used only while every index owes (``index_pays`` low), and the
-owing indexes are otherwise paid by REFsb, those with an odd count first. With
+owing indexes are otherwise paid by REFsb, those with an odd count first, each
+closed with PREsb on its own before the PREab of the rest of the rank. With
 same-bank refresh the debts of a rank differ by index, and a REFab waits
 ``T_RFCSB`` after the rank's last REFsb and flips every count. With
 ``POSTPONE`` 0 and a 2x interval near 500 tCK that wait, or the pairing REFsb
 of the indexes that did not owe and the ``T_RFCSB`` before the MRW, would let
 a second due point pass, which takes an index to a debt of 2, above the limit
-of 1. A rank entering 2x
+of 1. A PREab of the whole rank first, which waits for the slowest bank, can
+likewise hold the last index of a round past its due point. A rank entering 2x
 mode has no extra refreshes and still pays every due point before its MRW,
 because a debt carried into 2x mode doubles.
 

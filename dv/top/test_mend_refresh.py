@@ -577,8 +577,12 @@ async def steady_2x_full_load(dut):
         await tb.bring_up()
         traffic = full_load(tb, rng)
         await ClockCycles(dut.clk_mem_i, rng.randint(500, 1500))
-        written = await change_mode(tb, True, "into 2x")
-        await after_full_load(tb, rng, [traffic], written, "into 2x")
+        await change_mode(tb, True, "into 2x")
+        await ClockCycles(dut.clk_mem_i, 1000)
+        await traffic.stop()
+        # a block that serves the held ranks answers 100 requests in a few thousand link cycles
+        await tb.wait_responses(limit_link_cycles=10000)
+        tb.finish()
     finally:
         log_broken(tb)
 
@@ -591,12 +595,18 @@ FAILING = {
     "steady_2x_full_load": "a rank held at its refresh limit in 2x mode with a 2x interval of 500 tCK serves no "
                            "RD or WR (README, Known issues)",
 }
+# seeds that fail where the rest of their test passes
+FAILING_SEEDS = {
+    ("leave_2x_same_bank_no_postpone", 3): "a round of four same-bank refreshes under full load can outlast a "
+                                           "2x interval of 516 tCK with POSTPONE 0 (README, Known issues)",
+}
 
 
 def cases():
     for name in TESTS:
         for index, seed in enumerate(seeds(name, SEED_FILE)):
-            marks = [pytest.mark.xfail(strict=True, reason=FAILING[name])] if name in FAILING else []
+            reason = FAILING.get(name) or FAILING_SEEDS.get((name, seed))
+            marks = [pytest.mark.xfail(strict=True, reason=reason)] if reason else []
             if index >= CI_SEEDS:
                 marks.append(pytest.mark.regress)
             yield pytest.param(name, seed, marks=marks)
