@@ -400,9 +400,10 @@ slack below is somewhat pessimistic against a speed mapping.
 
 The figures below are those of ``make synth`` (``SYNTH_TOPS`` at its
 default, ``lmb_top``) on a source copy taken at 2026-12-23 08:38:52 UTC
-(commit 5362aba), whose RTL is that of this version except ``lmb_refresh``,
-which changed after it in the single payment of debt when a rank leaves 2x
-mode (its layout of this version is in `Layout results`_). Yosys took 58 minutes
+(commit 5362aba), whose RTL is that of this version except ``lmb_refresh``
+and ``lmb_timing``, which changed after it in the handling of refresh-mode
+changes, and the wiring of ``lmb_top`` between them (their layouts of this
+version are in `Layout results`_). Yosys took 58 minutes
 and peaked at 6.9 GB, and the whole target 86 minutes at a peak of 8.3 GB
 (``/usr/bin/time``), of which 1,111 s were the electrical repair, on a
 machine shared with layouts. Every clock is met at both corners, and no
@@ -568,17 +569,18 @@ body was moved into two halves. The copy of 03:42:21 UTC predates the later
 changes of ``lmb_wdata``, ``lmb_cfg`` and ``lmb_phyif``, and that of 05:49:15
 UTC the ECC events of ``lmb_rdret``, so the layout-size counts of these four
 units are not those of this version. ``lmb_sched``, ``lmb_refresh``,
-``lmb_admit`` and ``lmb_cfg`` changed after both copies as well. The count of
+``lmb_admit``, ``lmb_cfg`` and ``lmb_timing`` changed after both copies as
+well. The count of
 ``lmb_sched`` is therefore that of ``make pnr-sta PNR_TOPS=lmb_sched`` on the
 source copy of 2026-12-23 04:47:48 UTC (`Timing of the parts before
-placement`_), and those of ``lmb_cfg`` and ``lmb_refresh`` come from the
-flow's synthesis in their layouts of `Layout results`_ (source
-copies of 2026-12-23 03:54:13 and 18:11:08 UTC). The count of ``lmb_admit``
+placement`_), and those of ``lmb_cfg``, ``lmb_refresh`` and ``lmb_timing``
+come from the flow's synthesis in their layouts of `Layout results`_ (source
+copies of 2026-12-23 03:54:13, 23:10:52 and 22:09:25 UTC). The count of ``lmb_admit``
 comes from the flow's synthesis in its layout (source copy of 2026-12-23
-06:45:59 UTC). All four hold the RTL of this version. The counts at full
+06:45:59 UTC). All five hold the RTL of this version. The counts at full
 size are the synthesized cells of each block inside ``lmb_top`` in `Whole
 design`_, from the copy of 2026-12-23 08:38:52 UTC, which holds the RTL of
-this version except that of ``lmb_refresh``.
+this version except those of ``lmb_refresh`` and ``lmb_timing``.
 
 .. list-table::
    :header-rows: 1
@@ -595,7 +597,7 @@ this version except that of ``lmb_refresh``.
    * - ``lmb_timing``
      - 318,450
      - ``SUBCHANNELS=1``, ``BANK_GROUPS=2``
-     - 53,797
+     - 54,208
    * - ``lmb_sched``
      - 396,242
      - ``SUBCHANNELS=1``, ``SLOTS=16``, ``BANK_GROUPS=2``
@@ -631,7 +633,7 @@ this version except that of ``lmb_refresh``.
    * - ``lmb_refresh``
      - 12,585
      - none
-     - 12,952
+     - 13,048
 
 The write-data crossing of the queues is narrowed to 256 bits, because its
 two 512-bit FIFOs alone hold 24,000 of the 61,092 cells that the other three
@@ -1111,20 +1113,20 @@ folder holds them only until it is removed.
      - 2026-12-21 23:21:50 UTC
    * - ``lmb_refresh``
      - full
-     - 15,367
+     - 15,420
      - 0
-     - 1,509
-     - 14,571
+     - 1,516
+     - 14,617
      - 0
      - 0
      - ``clk_mem_i``
-     - 57.6
-     - 433.1
-     - 5.0
-     - 4.4
+     - 52.7
+     - 408.2
+     - 15.9
+     - 12.6
      - none
      - none
-     - 2026-12-23 18:11:08 UTC
+     - 2026-12-23 23:10:52 UTC
    * - ``lmb_pktdec_rd``, part of ``lmb_pktdec``
      - READ_LANES=2
      - 25,629
@@ -1280,8 +1282,9 @@ of ``lmb_sched``, ``lmb_timing``, ``lmb_admit`` and ``lmb_phyif`` (copies of
 22 December, 01:58:46, 02:53:18, 03:39:58 and 05:37:03 UTC) gave the flow six
 threads (``make pnr NUM_CORES=6``), the earlier ones two.
 
-Five rows are of this version and carry the crossing bounds: ``lmb_refresh``
-(source copy of 2026-12-23 18:11:08 UTC), ``lmb_cfg`` (03:54:13 UTC), and
+Six rows are of this version and carry the crossing bounds: ``lmb_refresh``
+(source copy of 2026-12-23 23:10:52 UTC), ``lmb_timing`` (22:09:25 UTC),
+``lmb_cfg`` (03:54:13 UTC), and
 ``lmb_sched``, ``lmb_admit`` and ``lmb_queues`` (06:45:57 to 06:46:01 UTC).
 These copies differ from this version in the wording of a comment at most.
 The last three were run in two steps. The flow went up to global routing
@@ -1292,8 +1295,8 @@ sign-off, one unit at a time, with six or seven threads, so that no two
 detailed routes ran at once. ``scripts/pnr_table.py --keep`` was given each
 work folder alone.
 
-The rows of ``lmb_timing``, ``lmb_link``, ``lmb_rdret_mem``, ``lmb_phyif``
-and the two parts of ``lmb_pktdec`` are of earlier sources and predate the
+The rows of ``lmb_link``, ``lmb_rdret_mem``, ``lmb_phyif`` and the two parts
+of ``lmb_pktdec`` are of earlier sources and predate the
 crossing bounds of `Timing exceptions`_, so they read ``not timed`` in the
 crossing columns. The RTL of all but ``lmb_phyif`` is that of this version.
 ``lmb_phyif`` changed after its layout in the initialization sequencer, where
@@ -1301,7 +1304,7 @@ an MRW or MPC entry now releases RESET_n first. The bounds matter for
 ``lmb_rdret_mem``, which has two clocks, and for ``lmb_link``, whose port
 ``link_up_o`` feeds a synchronizer of ``lmb_cfg`` (see `Constraints`_). Their
 paths between two clocks were timed against the bounds before placement only
-(`Timing of the parts before placement`_). The other four have one clock and
+(`Timing of the parts before placement`_). The other three have one clock and
 no such port, so they have no crossing path and the bounds do not change
 their figures.
 
@@ -1514,17 +1517,16 @@ failing paths already run from a register straight into the macro, and
 their required delay comes from the clock tree and the macro's hold time, so
 no change in the RTL removes it.
 
-``lmb_refresh`` was laid out at full size (12,952 cells from synthesis) on the
-source copy of 2026-12-23 18:11:08 UTC in 31 minutes with four flow threads,
-at a peak of 6.6 GB (``/usr/bin/time`` of ``make pnr``), beside a ``.ci/run``.
-Every net is routed, the router left no DRC violation, and setup and hold hold
-at both corners. The unit has one clock and no crossing. The worst setup path
-(+57.6 ps at WC) runs from ``cmd_i`` into the data-due counter (``quiet_q``)
-of a sub-channel, and the worst from port to port (+93.1 ps) from
+``lmb_refresh`` was laid out at full size (13,048 cells from synthesis) on the
+source copy of 2026-12-23 23:10:52 UTC, which holds the RTL of this version,
+in 19 minutes with four flow threads, at a peak of 6.8 GB (``/usr/bin/time``
+of ``make pnr``), beside top-level tests. Every net is routed, the router left
+no DRC violation, and setup and hold hold at both corners. The unit has one
+clock and no crossing. The worst setup path (+52.7 ps at WC) runs from
 ``timing_ok_i`` to ``maint_o``, so it holds both port delays of 30 %. The
-worst path between two registers has +163.6 ps, in the same counter. The worst
-hold path (+4.4 ps at BC) runs from ``rst_ni`` to a reset pin of the due-point
-counter, and the worst on a data pin has +11.5 ps.
+worst path between two registers has +195.9 ps, in the data-due counter
+(``quiet_q``) of a sub-channel. The worst hold path (+12.6 ps at BC) runs from
+``cfg_i`` into that counter, and the worst on a reset pin has +12.9 ps.
 
 ``lmb_cfg`` was laid out at its layout size (one sub-channel, 16 slots and
 eight initialization entries, 45,900 cells from synthesis) on the source copy

@@ -447,6 +447,16 @@ are in ``dv/tests/cases/refresh_seeds.json``.
        keeps 2x mode and must write its MRW with every debt at most 0, and
        no debt may pass ``POSTPONE`` + 1. The commit waits while a rank in 2x
        mode has an MRW on offer. At least one round must catch a rank
+   * - ``short_interval_changes``
+     - Busy ranks with the reset timing set and ``REF_TREFI`` 1,000 to 1,340
+       (a 2x interval between ``T_RFC2`` and ``T_RFC1``), ``POSTPONE`` 1 to
+       4 and all-bank or same-bank refresh drawn for each of four rounds. 1x
+       mode is committed while some rank owes ``POSTPONE`` in 2x mode, then
+       2x mode while some rank owes ``POSTPONE`` in 1x mode. No debt may pass
+       ``POSTPONE`` + 1, and ``rank_stat_o`` must show the new mode within
+       5,000 memory cycles. The checker that grants the commands times each
+       rank by its own mode, and the bench checks ``rank_2x_o`` against the
+       last MR4 write of each rank
    * - ``refresh_in_self_refresh_flagged``
      - A REFab on ``cmd_i`` to a rank in self-refresh, expected to stop the
        simulation on ``RefreshNoneInSelfRefresh``

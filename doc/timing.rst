@@ -380,8 +380,9 @@ of the one cycle without permissions after the change.
        new set alone
    * - ``rank_commands_random``
      - Mostly rank-level commands (MRW, ZQCal Start and Latch, PDE and PDX
-       with ``t_pd``, PREsb, REFsb) with a mode change pending part of the
-       time
+       with ``t_pd``, PREsb, REFsb) with the mode of each rank drawn on its
+       own, and ``cfg_i``'s own refresh mode drawn apart to show that the unit
+       ignores it
    * - ``refresh_2x_random``
      - 2x mode with REFsb, T_RFC2, T_RFCSB and T_RRD_SB
    * - ``constraint_coverage``
@@ -401,6 +402,12 @@ of the one cycle without permissions after the change.
      - First ACT after PDX (T_XP = 17)
    * - ``ahead_after_refab``
      - First ACT after REFab (T_RFC1 = 650)
+   * - ``rank_modes``
+     - The two ranks of a sub-channel in different modes: after a REFab the
+       first ACT comes ``T_RFC1`` later on the 1x rank and ``T_RFC2`` later on
+       the 2x rank, REFsb is permitted to the 2x rank alone, and after a swap
+       of the modes during a running ``T_RFC`` the bound of the new mode
+       applies
    * - ``ahead_set_swap``
      - A RD waiting on T_RCD while the set changes: a longer set arrives, a
        shorter one arrives with the window open, the window closes, and the

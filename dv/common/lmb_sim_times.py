@@ -63,10 +63,12 @@ SIM_US = {
         "sleep_through_1x": 10.0,
     },
     "test_mend_refresh": {
+        "steady_2x_full_load": 26.1,
         "enter_2x_full_load": 21.2,
         "leave_2x_trefi_1096": 18.6,
-        "leave_2x_full_load_same_bank": 17.5,
         "leave_2x_full_load": 17.4,
+        "leave_2x_full_load_same_bank": 17.3,
+        "leave_2x_same_bank_no_postpone": 15.3,
         "leave_2x_same_bank": 15.0,
         "enter_2x_full_load_same_bank": 14.6,
         "leave_2x_same_bank_loaded": 14.2,
