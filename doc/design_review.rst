@@ -1254,8 +1254,9 @@ the project's tests. M19 found a fault older than the change, which is fixed.
        fix failed one seed, where a commit came during a round of REFsb with
        debts [0, 1, 1, 1] and the REFab waited ``T_RFCSB`` or the PREab held
        the last index.
-     - ``test_mend_refresh`` leave_2x_same_bank_no_postpone (2 of 6 CI seeds
-       fail without the fix)
+     - ``test_mend_refresh`` leave_2x_same_bank_no_postpone (seeds 4 and 12
+       fail without the fix; seed 3 fails with and without it, see the
+       README's known issues)
    * - M20. Below a 2x interval of about 356 tCK (``REF_TREFI`` about 712
        with the reset set) back-to-back REFab cannot keep up, so 2x mode
        breaks the debt limit under load without any change.

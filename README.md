@@ -124,7 +124,7 @@ on the copy named in the row.
 | Random 64-byte reads with the PHY read delay at the bound of the PHY ports (114 memory cycles at CL 36), data-bus occupancy, lower sub-channel | 53.1% (sub-channel 1: 56.1%) | none | `make test`, `dv/top/test_phy_delay.py` longest_delay_read_bandwidth |
 | Timing-set commit under full random-read load, memory cycles (upper bound of the specification's count) | 218 (window 182) | within 1,000 | `make test`, `dv/top/test_reconfig.py` commit_latency |
 | RTL line and branch coverage, whole suite of CI | 99.2% of lines and 99.5% of branches. Every unit is at 93.4% of lines and 96.6% of branches or more, and every cover point of the test plan and every RTL cover property is hit (`c_drain_meets` of `lmb_sched_cand` 1,261 times) | at least 90% | `make ci` (`make test`, then `make coverage`, Coverage) |
-| Whole design at the slow corner before layout, worst setup slack, ps (source copy of 2026-12-23 08:38:52 UTC, commit 5362aba, RTL of this version except lmb_refresh, see Known issues) | memory clock +98.3 (worst path inside lmb_admit), link clock +305.3, register clock +222.1. No endpoint fails, hold is positive at both corners (smallest +3.1 at BC), and the netlist has 1,641,168 cells. Every crossing path meets its bound (smallest slack +576.5, memory to link clock, 0 of 9,202 endpoints failing) | 0 or more | `make synth` (Physical design, Whole design) |
+| Whole design at the slow corner before layout, worst setup slack, ps (source copy of 2026-12-23 08:38:52 UTC, commit 5362aba, RTL of this version except lmb_refresh and lmb_timing, see Known issues) | memory clock +98.3 (worst path inside lmb_admit), link clock +305.3, register clock +222.1. No endpoint fails, hold is positive at both corners (smallest +3.1 at BC), and the netlist has 1,641,168 cells. Every crossing path meets its bound (smallest slack +576.5, memory to link clock, 0 of 9,202 endpoints failing) | 0 or more | `make synth` (Physical design, Whole design) |
 
 ## Layout
 
@@ -244,7 +244,7 @@ built or a weakness that was found, with its reason.
 
 | Item | Reason |
 |---|---|
-| Whole design timed before layout only | `make synth` of the source copy of 2026-12-23 08:38:52 UTC (commit 5362aba, RTL of this version except lmb_refresh, whose single payment of debt in a change out of 2x mode came after it and whose layout of this version is clean, hierarchy kept, area script, timed after the flow's electrical repair) meets all three clocks at the slow corner with +98.3 ps on the memory clock, the smallest margin, on a path inside lmb_admit, and every crossing path within its bound (Physical design, Whole design). The netlist is not sized for speed, wires are estimated from wire-load models, and no layout of the whole design exists, so the margin after placement and routing is not known. |
+| Whole design timed before layout only | `make synth` of the source copy of 2026-12-23 08:38:52 UTC (commit 5362aba, RTL of this version except lmb_refresh and lmb_timing, whose handling of refresh-mode changes came after it, and the wiring between them in lmb_top; the layouts of both of this version are clean; hierarchy kept, area script, timed after the flow's electrical repair) meets all three clocks at the slow corner with +98.3 ps on the memory clock, the smallest margin, on a path inside lmb_admit, and every crossing path within its bound (Physical design, Whole design). The netlist is not sized for speed, wires are estimated from wire-load models, and no layout of the whole design exists, so the margin after placement and routing is not known. |
 | Whole design maps only with the ABC area script | With the speed script and a flattened design the final mapping of the whole design did not finish, so `syn/config.mk` keeps the hierarchy and uses the area script. The slack figures are thus of a netlist not sized for speed. |
 | Area | The whole design is 1,641,168 cells in `make synth` of the copy of 2026-12-23 08:38:52 UTC (lmb_sched 396,242, lmb_queues 394,046, lmb_timing 318,450, lmb_rdret 155,703). lmb_sched grew by 78,870 cells with its mends (kept rows and water-mark rules) against the copy of 2026-12-23 02:36:28 UTC; the growth was not broken down further. Past 40,000 cells, layout runs at reduced sizes, and `lmb_pktdec` and `lmb_rdret` in parts (Physical design, Layout). |
 | Maintenance commands wait for the yield | The offers of lmb_refresh are registered, and the scheduler grants an offer only once the yield it registered from the previous cycle's offer keeps requests off the rank. A refresh, precharge, mode write, ZQ command, PDE or SRE whose offer is shown when its command becomes permitted is therefore on `cmd_o` one memory cycle after the first cycle in which the DDR5 timing allows it, or two when its rank has a command on `cmd_o` in that cycle, that is two or three cycles after `timing_ok_i` first permits it. PDX and SRX need no yield and issue in the first allowed cycle. `dv/unit/sched/test_maint_delay.py` (`make test` of the `.ci/run` of commit 730cb82, where both nodes print the same figures) measured this against the DDR5 checker of `dv/common` under host traffic with power-down, ZQ calibration, retirements and a refresh-mode change. Of 461 commands whose offer was shown from the cycle it was made, 417 took one cycle, 29 PREsb and REFsb took two behind a command to another bank index of their rank, and the 15 PDX and SRX none (Command scheduler, Results). |
@@ -254,6 +254,7 @@ built or a weakness that was found, with its reason.
 | A rank held to T_RFC1 after leaving 2x mode | Each rank's `T_RFC` bound follows the mode it is set to, not the mode of its last REFab, so after the MRW that leaves 2x mode the rank's next command waits `T_RFC1` from its last REFab of 2x mode. With the reset timing set that is 263 tCK longer than DDR5 needs (`T_MRD` after the MRW), once per rank and change, and a rank woken from self-refresh after a change out of 2x mode waits it before its exit REFab. |
 | A T_MRD below 15 tCK leaves two cycles on the old mode | A rank's new mode reaches the timing permissions for commands from the fourth memory cycle after its MRW. A `T_MRD` of 15 tCK or more keeps the rank idle until then, and DDR5 requires at least 16, but the register takes any value, and with a shorter one a command in the two cycles before is still timed by the old mode, a REFsb to a rank just set to 1x mode included, which only the maintenance sequencer keeps off the bus. |
 | 2x mode under full load at a 2x interval near T_RFC2 serves nothing | A rank kept busy at its refresh limit gets one REFab per interval, each after its banks are closed, and serves only between the end of one REFab and the next due point. With `REF_TREFI` 1,000 in 2x mode (a 500 tCK interval against 356 tCK of `T_RFC2`) that gap is shorter than an ACT, `T_RCD` and a column command, so under the full load of `test_mend_refresh` steady_2x_full_load (100 requests outstanding on all four ranks) no RD or WR reaches the held ranks, their requests fill the read queue, and admission stops for every rank. The test is an expected failure. The full-load cases of mode changes leave 2x mode within 3,000 memory cycles of entering it, and the held requests are then served. The shortest interval at which the gap suffices was not measured, and paying more than one refresh per hold, which would widen the gap, has not been tried. |
+| Same-bank rounds with POSTPONE 0 near a 500 tCK interval | With same-bank refresh and `POSTPONE` 0 every due point puts all four indexes of a rank at its limit, and each index is closed with PREsb and refreshed on its own, one after the other. Under full load with writes each close waits up to `T_WR` + `T_RP`, so a round of four can outlast a 2x interval of 516 tCK and an index reaches a debt of 2 (`RefreshDebtBelowLimit`). `test_mend_refresh` leave_2x_same_bank_no_postpone seed 3 (`REF_TREFI` 1,032) shows it before its commit of 1x mode reaches the rank and is an expected failure; the other 11 seeds pass. Closing the next index while the current one refreshes has not been tried. |
 | Read delay from self-refresh after a mode change not stated | The interface specification (Power-down) gives the delay of a read to a rank in self-refresh as `T_XS`, the `T_RFC` of the exit refresh and about four memory cycles. A rank woken after a change of the refresh mode also gets its extra refreshes and MRW before the exit refresh, which the text leaves out. |
 | Early WR read from the command bus | lmb_wdata reads the SRAM in the WR's own cycle, addressed from the scheduler's command register, so that register still reaches the bank enables and addresses and the fill and forward state in one cycle. No output of lmb_wdata depends on it, because the write data waits in a two-entry queue whose ready is registered, and each fill is done one cycle later for it (Write buffer). In `make synth SYNTH_TOPS=lmb_wdata` on the `lmb_wdata` RTL of commit cd63dfa, which differs from this version in assertions only, the worst path starts at `cmd_i` and has +405.7 ps, against -21.9 ps to `wdat_ready_o` on the RTL before that commit. In the whole-design `make synth` of 5362aba the worst path ending in lmb_wdata has +841.9 ps, from the scheduler's command register. |
 | Power-down waits a little longer than needed | No PDE is decided until CL + 11 tCK after the rank's last RD and T_WR + 3 tCK after its last WR, rounded up to memory cycles, plus three cycles of the offer pipeline, a few cycles past the DDR5 minimum that the specification states. |
@@ -290,7 +291,7 @@ built or a weakness that was found, with its reason.
 | Murphi models are cut down | The link model runs with traffic without end, so sequence numbers and credit counts wrap, and with one flit in flight per direction, one lost or corrupted flit and one reset it checks every invariant, assertion and liveness property. With two flits in flight it is checked with one reset, no lost or corrupted flit and no liveness, because with a fault it ran out of 4 GB and its liveness pass would need far more than 30 minutes (Link protocol model, Runs). Three flits in flight, more than one fault or reset, the two credit classes of the block and the count of the replay timer are left out, and the runs rest on reductions that the document gives. The hazard model leaves out IDs, errors, several blocks and the second sub-channel (Link protocol model and Hazard model of admission). |
 | Planted fault M009 waived | The reset value of free `lmb_queues_wrq` entries can be seen only across the queues and the scheduler, which masks invalid entries, so no test can see it, and an eqy proof on earlier sources did not finish. It is the only waiver. |
 | Admission proofs of the planted faults are long | The eqy proofs of M010, M012 and M013 are single ABC runs (170 to 230 CPU s each in the `make mutants-ci` of the `.ci/run` of commit 4dbeb76). Their limit is 30 minutes of CPU time per process, so a busy machine slows them but cannot stop them, with four hours of wall time as a backstop. |
-| Layouts: five of this version, one failing hold | `make pnr` laid out on the sources of this version `lmb_refresh` at full size and `lmb_sched`, `lmb_admit`, `lmb_queues` and `lmb_cfg` at their layout sizes, with the crossing bounds (Physical design, Layout results). The detailed routes ran one at a time, and the steps before them partly side by side. The first three end with every net routed, no DRC violation and positive slack at both corners: setup at WC +57.6, +92.8 and +57.0 ps, hold at BC +4.4, +6.9 and +2.6 ps. `lmb_cfg` (one sub-channel, 16 slots, eight initialization entries, source copy of 2026-12-23 03:54:13 UTC, its detailed routing stopped once and run again from the same global route) has every net routed, no DRC violation, setup met on its three clocks (+6.5 ps at WC on the APB read mux, port to port) and every crossing within its bound, but 11 reset pins of the settings register of its sequencer fail removal at BC by up to 3.2 ps (five of them at WC by up to 1.2 ps), all reached from `rst_mem_ni`. `make hold-drift` gives them +6.2 ps at worst on the estimates of global routing, where the flow last repairs hold, and each has more than 1,200 ps of setup slack, so a hold margin like that of `lmb_link` would cover them; no layout has tried it. `lmb_queues` (one sub-channel, 8 slots, two bank groups, 256-bit write data, source copy of 2026-12-23 06:46:01 UTC, its RTL unchanged since its earlier layout) was laid out again with the crossing bounds: clean at both corners (setup +366.0 ps at WC, hold +1.8 ps at BC on the removal check of a reset), the same slack within each clock as before. The layouts of `lmb_timing`, the two parts of `lmb_pktdec`, `lmb_rdret_mem`, `lmb_link` and `lmb_phyif` are of earlier sources and predate the crossing bounds. The RTL of all but `lmb_phyif` is that of this version, and `lmb_phyif` changed after its layout (RESET_n released before an MRW or MPC entry). Of these, `lmb_pktdec_wr` has +0.1 ps of hold at BC and `lmb_rdret_mem` +1.5 ps, both on the removal check of a reset, and `lmb_pktdec_wr` +39.0 ps of setup at WC on the ring position of its aligner. `lmb_link` at full size (two layouts) has every net routed and no DRC violation, but 62 endpoints fail hold at BC, worst by 39.0 ps, all of them write data pins of four read buffer macros fed from one receive register, which the flow's last hold repair (after global routing) saw passing. `make hold-drift` found that no endpoint lost more than 44.2 ps from the global-route estimate to the extraction, and `syn/config.mk` now repairs its hold to 50 ps, which a trial through global routing predicts at +14.4 ps after routing; no third layout has run. `lmb_phyif` (three layouts) stands at its first: every net routed, no DRC violation, setup +182.2 ps at WC, but one hold path at BC failing by 3.8 ps into a write data pin of a backlog macro. Its third layout, with the hold margin of 50 ps, stopped in clock tree synthesis at the flow's limit on inserted hold buffers (4,463 buffers, worst hold +14.3 ps). These two are listed misses after two attempts each, with the best figures above. `lmb_rdret_link` has not been laid out, and `lmb_wdata` has no finished layout (see its own line). |
+| Layouts: six of this version, one failing hold | `make pnr` laid out on the sources of this version `lmb_refresh` at full size and `lmb_timing`, `lmb_sched`, `lmb_admit`, `lmb_queues` and `lmb_cfg` at their layout sizes, with the crossing bounds (Physical design, Layout results). The detailed routes ran one at a time, and the steps before them partly side by side. The first four end with every net routed, no DRC violation and positive slack at both corners: setup at WC +52.7, +89.1, +92.8 and +57.0 ps, hold at BC +12.6, +5.8, +6.9 and +2.6 ps. `lmb_cfg` (one sub-channel, 16 slots, eight initialization entries, source copy of 2026-12-23 03:54:13 UTC, its detailed routing stopped once and run again from the same global route) has every net routed, no DRC violation, setup met on its three clocks (+6.5 ps at WC on the APB read mux, port to port) and every crossing within its bound, but 11 reset pins of the settings register of its sequencer fail removal at BC by up to 3.2 ps (five of them at WC by up to 1.2 ps), all reached from `rst_mem_ni`. `make hold-drift` gives them +6.2 ps at worst on the estimates of global routing, where the flow last repairs hold, and each has more than 1,200 ps of setup slack, so a hold margin like that of `lmb_link` would cover them; no layout has tried it. `lmb_queues` (one sub-channel, 8 slots, two bank groups, 256-bit write data, source copy of 2026-12-23 06:46:01 UTC, its RTL unchanged since its earlier layout) was laid out again with the crossing bounds: clean at both corners (setup +366.0 ps at WC, hold +1.8 ps at BC on the removal check of a reset), the same slack within each clock as before. The layouts of the two parts of `lmb_pktdec`, `lmb_rdret_mem`, `lmb_link` and `lmb_phyif` are of earlier sources and predate the crossing bounds. The RTL of all but `lmb_phyif` is that of this version, and `lmb_phyif` changed after its layout (RESET_n released before an MRW or MPC entry). Of these, `lmb_pktdec_wr` has +0.1 ps of hold at BC and `lmb_rdret_mem` +1.5 ps, both on the removal check of a reset, and `lmb_pktdec_wr` +39.0 ps of setup at WC on the ring position of its aligner. `lmb_link` at full size (two layouts) has every net routed and no DRC violation, but 62 endpoints fail hold at BC, worst by 39.0 ps, all of them write data pins of four read buffer macros fed from one receive register, which the flow's last hold repair (after global routing) saw passing. `make hold-drift` found that no endpoint lost more than 44.2 ps from the global-route estimate to the extraction, and `syn/config.mk` now repairs its hold to 50 ps, which a trial through global routing predicts at +14.4 ps after routing; no third layout has run. `lmb_phyif` (three layouts) stands at its first: every net routed, no DRC violation, setup +182.2 ps at WC, but one hold path at BC failing by 3.8 ps into a write data pin of a backlog macro. Its third layout, with the hold margin of 50 ps, stopped in clock tree synthesis at the flow's limit on inserted hold buffers (4,463 buffers, worst hold +14.3 ps). These two are listed misses after two attempts each, with the best figures above. `lmb_rdret_link` has not been laid out, and `lmb_wdata` has no finished layout (see its own line). |
 | Macro clock pins share clock-tree leaves | In the layout of `lmb_link` one leaf buffer of the clock tree drives up to four register-file clock pins, which leaves those macros about 127 ps late against the registers that feed them at BC. That skew is why their write data pins need hold buffers. Clustering the macro clock pins in pairs made hold worse in a trial, and it is not fixed. |
 | Register-file hold time has no fast-corner view | The platform register file gives a constant hold time of 50 ps at every slew and at both corners, so the fast-corner hold checks at the macro pins use the same value as the slow corner. |
 | Layout of lmb_wdata not done | The first `make pnr` of `lmb_wdata` at full size (source copy of 2026-12-22 04:41 UTC) had 971 endpoints failing setup after clock tree synthesis, all on paths from `cmd_i` through the bank arbitration of the early WR read, and the flow's repair left `wdat_ready_o` at -553.8 ps at WC. That path also carried 420 ps of clock insertion, because `syn/port_clock.tcl` gave its input a register's clock pin and its output the ideal edge. The script now gives both ends of a path from port to port the same pin, and lmb_wdata keeps `cmd_i` off its outputs and off the write data of its macros (Physical design, Layout). The second layout (source copy of 2026-12-22 06:21 UTC, hold margin 50 ps) passed clock tree synthesis with no setup violation and then stopped with an error in detailed routing after 5,043 s at a memory peak of 21.8 GB on six threads. Its log was not kept, so the cause is not known, and after two attempts the unit has no layout figures. A third run would use two threads to lower the router's memory. |
