@@ -1207,6 +1207,13 @@ async def change_mode(bench, mode_2x, what):
     return done
 
 
+async def next_round(bench, settings):
+    """Settings drawn for a round: REF_TREFI, POSTPONE, PULLIN and same-bank refresh."""
+    bench.settings["same_bank"] = settings[3]
+    bench.checker.refresh["SAME_BANK"] = int(settings[3])
+    await new_refresh_settings(bench, *settings[:3])
+
+
 async def new_refresh_settings(bench, t_refi, postpone, pullin):
     """Traffic stopped and started again with other refresh settings."""
     bench.enable(False)
@@ -1335,9 +1342,7 @@ async def short_interval_changes(dut):
     for step in range(rounds):
         if step:
             settings = draw()
-            bench.settings["same_bank"] = settings[3]
-            bench.checker.refresh["SAME_BANK"] = int(settings[3])
-            await new_refresh_settings(bench, *settings[:3])
+            await next_round(bench, settings)
         await bench.run(rng.randrange(2 * settings[0], 4 * settings[0]) // 4)
         left, answered = await loaded_commit(bench, False, f"round {step} to 1x")
         dut._log.info("REF_TREFI %d POSTPONE %d PULLIN %d same-bank %d, to 1x in %d cycles (debt "
@@ -1374,9 +1379,7 @@ async def leave_2x_revoked(dut):
     for step in range(rounds):
         if step:
             settings = draw()
-            bench.settings["same_bank"] = settings[3]
-            bench.checker.refresh["SAME_BANK"] = int(settings[3])
-            await new_refresh_settings(bench, *settings[:3])
+            await next_round(bench, settings)
         interval = settings[0] // 2
         await bench.run(rng.randrange(4 * interval, 8 * interval) // 4)
 
