@@ -49,7 +49,7 @@ There are eight exclusions. Seven are the lines of the constant functions in
 Verilator evaluates them at elaboration, so their points can never count.
 Without these exclusions the link would stay under 90% of its line points.
 With them it reaches all of its 52 line and 92 branch points in the
-``make ci`` of the ``.ci/run`` of commit 4dbeb76.
+``make ci`` of the ``.ci/run`` of commit e6cc15c.
 The eighth is the NOP item of ``cmd_allowed`` in the scheduler's command
 checker, because the checker calls that function only for commands other than
 NOP.

@@ -470,24 +470,24 @@ Results
 
    * - Run
      - Result
-   * - ``dv/unit/refresh`` (nine test groups and the flagged case), in the
-       ``make test`` of the ``.ci/run`` of commit 4dbeb76
+   * - ``dv/unit/refresh`` (ten test groups and the flagged case), in the
+       ``make test`` of the ``.ci/run`` of commit e6cc15c
      - All pass
    * - Line and branch coverage in the ``make ci`` of the same run
        (``make coverage`` on the runs of ``make test``)
-     - 113 of 114 lines (99.1%) and 141 of 142 branches (99.3%). Not reached:
+     - 114 of 115 lines (99.1%) and 143 of 144 branches (99.3%). Not reached:
        a ZQCal Start that falls due while no refresh has room, and the
        saturation of the debt
    * - ``make pnr PNR_TOPS=lmb_refresh``, full size, source copy of
-       2026-12-23 18:11:08 UTC (Physical design, Layout results)
-     - 12,952 cells from synthesis and 15,367 after layout, every net routed,
-       no DRC violation. Worst setup slack +57.6 ps at the slow corner, from
-       ``cmd_i`` into the data-due counter of a sub-channel, and +93.1 ps
-       from port to port (``timing_ok_i`` to ``maint_o``). Worst hold slack
-       +4.4 ps at the fast corner, from ``rst_ni`` to a reset pin
+       2026-12-23 23:10:52 UTC (Physical design, Layout results)
+     - 13,048 cells from synthesis and 15,420 after layout, every net routed,
+       no DRC violation. Worst setup slack +52.7 ps at the slow corner, from
+       ``timing_ok_i`` to ``maint_o``, and +195.9 ps between two registers in
+       the data-due counter of a sub-channel. Worst hold slack +12.6 ps at the
+       fast corner, from ``cfg_i`` into that counter
    * - ``make synth`` of ``lmb_top``, slow corner, before layout, source copy
-       of 2026-12-23 08:38:52 UTC (commit 5362aba, before the single payment
-       of debt in a change out of 2x mode)
+       of 2026-12-23 08:38:52 UTC (commit 5362aba, before the changes of
+       refresh-mode handling)
        (Physical design, Whole design)
      - 12,585 cells in the block and no failing endpoint. The worst setup
        path ending in the block has +394.3 ps, from the offer of rank 0
@@ -500,6 +500,6 @@ Results
        sub-channel 0, and the worst through the offer choice +224.0 ps, from
        ``timing_ok_i`` to ``maint_o``
 
-Commit 4dbeb76 holds the ``lmb_refresh`` RTL and unit tests of this version,
+Commit e6cc15c holds the ``lmb_refresh`` RTL and unit tests of this version,
 and the source copy of the layout holds its RTL. The two synthesis rows are
 of earlier RTL.

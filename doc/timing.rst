@@ -423,10 +423,8 @@ Results
 -------
 
 The results below are those of the ``make ci`` in the ``.ci/run`` of commit
-88b7d2f (22 December 2026, 01:21 UTC). The tests ran in its ``make test``.
-The RTL of ``lmb_timing`` and its unit tests have not changed since that
-commit, and in the ``make ci`` of commit 730cb82 the unit's coverage was again
-91 of 91 lines and 52 of 52 branches.
+e6cc15c (23 December 2026, 23:41 UTC), which holds the RTL of ``lmb_timing``
+and its unit tests of this version. The tests ran in its ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -447,6 +445,9 @@ commit, and in the ``make ci`` of commit 730cb82 the unit's coverage was again
        ``limit_changes`` and 2,130 of ``swap_window`` (per sub-channel and
        slot), and the look-ahead permitted nothing after 20 and 28 bound
        changes
+   * - ``test_timing_rank_modes``: ``rank_modes``
+     - Every first ACT after a REFab at the ``T_RFC`` of its rank's mode and
+       every ``ref_sb`` bit as expected, before and after the modes swap
    * - ``test_timing_ahead``: the six ``ahead_`` tests
      - Every first permission as expected, and every bit matched as above
    * - ``illegal_random`` (1,200 cycles)
@@ -457,11 +458,11 @@ commit, and in the ``make ci`` of commit 730cb82 the unit's coverage was again
    * - ``column_pair_flagged``
      - Stopped on ``IssueSameCycle`` as expected
    * - ``dv/common/test_ddr5_timing.py``
-     - 41 tests pass
+     - 45 tests pass
    * - Line and branch coverage in ``make ci`` (``make coverage`` on the
        runs of ``make test``)
-     - 91 of 91 lines and 52 of 52 branches (100.0%), ``CoverAheadGuard``
-       hit 1,139 times
+     - 95 of 95 lines and 54 of 54 branches (100.0%), ``CoverAheadGuard``
+       hit 3,317 times
 
 No formal proof covers the unit. To check that the look-ahead assertions can
 fail, we ran ``small_limits_random`` once on a copy whose look-ahead permission
@@ -473,7 +474,7 @@ Synthesis
 ---------
 
 In ``make synth`` of ``lmb_top`` on the copy of 2026-12-23 08:38:52 UTC
-(Physical design, Whole design), which holds the ``lmb_timing`` RTL of this version, the
+(Physical design, Whole design), which holds the ``lmb_timing`` RTL from before the T_RFC bound of each rank, the
 block is 318,450 cells, and no endpoint in it fails at the slow corner. The
 worst setup path ending in it has +628.4 ps, from the settings of the
 reconfiguration sequencer (``mem_cfg_o`` of ``lmb_cfg_seq``) into
