@@ -348,8 +348,7 @@ async def leave_steps(tb, rng, trefi, postpone, same_bank, loaded, idle):
                     tb.mem_cycle)
     if same_bank:
         for _ in range(40):
-            if any(len({count % 2 for count in device.ranks[rank].refreshes_2x}) == 2
-                   for device in tb.devices for rank in range(2)):
+            if mixed_counts(tb):
                 break
             await ClockCycles(dut.clk_mem_i, 100)
         else:
